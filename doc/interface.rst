@@ -1,0 +1,1068 @@
+Ortona-PTR Interface Specification
+==================================
+
+Ortona-PTR is an inline pre-trade risk gate for one 25 Gb/s order-entry path. Every message on
+the order ingress is delayed by exactly 32 cycles in a hold line while a fixed pipeline decides
+its verdict. A released message leaves on the egress unchanged. A rejected message is dropped and
+answered with a reject notice. Execution reports from the exchange update the open-order book,
+the exposure tables and the positions. One clock (``clk``, 390.625 MHz) and one synchronous
+active-low reset (``rst_n``) cover the whole block.
+
+This document specifies what is seen at the ports and registers. It is the reference for the
+transaction-level model and the tests. Where the RTL and this document disagree, this document
+decides which is changed.
+
+Conventions
+-----------
+
+A transfer on a valid/ready port happens in the cycle in which both signals are high at the rising
+edge that ends the cycle. Cycles are numbered by the edge that ends them. For an order-side message,
+c0 is the cycle in which its first beat is transferred and cn is the cycle c0 + n. A byte of a
+beat is taken from ``tdata`` lane *j* = bits 8j+7 to 8j, and byte *k* of a message is lane k mod 8
+of beat k div 8. All multi-byte register fields are little-endian in the host view.
+
+Ports
+-----
+
+.. list-table:: Top-level ports of ``ptg_gate``
+   :header-rows: 1
+   :widths: 28 8 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 390.625 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``s_order_tvalid``, ``s_order_tready``
+     - in, out
+     - 1
+     - Order ingress handshake (AXI4-Stream).
+   * - ``s_order_tdata``
+     - in
+     - 64
+     - Order ingress data.
+   * - ``s_order_tkeep``
+     - in
+     - 8
+     - Byte enables, lane 0 first.
+   * - ``s_order_tlast``
+     - in
+     - 1
+     - Last beat of a message.
+   * - ``s_order_tuser``
+     - in
+     - 6
+     - Session ID, sampled on the first beat.
+   * - ``m_egress_tvalid``, ``m_egress_tready``
+     - out, in
+     - 1
+     - Egress handshake to the TCP engine.
+   * - ``m_egress_tdata``, ``m_egress_tkeep``, ``m_egress_tlast``, ``m_egress_tuser``
+     - out
+     - 64, 8, 1, 6
+     - Released messages byte for byte and generated cancels. ``tuser`` is the session.
+   * - ``s_report_tvalid``, ``s_report_tready``
+     - in, out
+     - 1
+     - Execution-report ingress handshake.
+   * - ``s_report_tdata``, ``s_report_tkeep``, ``s_report_tlast``, ``s_report_tuser``
+     - in
+     - 64, 8, 1, 6
+     - Execution reports. ``tuser`` is the session of the order the report belongs to.
+   * - ``s_ref_valid``, ``s_ref_ready``
+     - in, out
+     - 1
+     - Reference-price update handshake.
+   * - ``s_ref_instrument``
+     - in
+     - 16
+     - Instrument of the update.
+   * - ``s_ref_price``
+     - in
+     - 64
+     - Signed reference price in ticks.
+   * - ``m_notice_tvalid``, ``m_notice_tready``
+     - out, in
+     - 1
+     - Reject-notice stream handshake.
+   * - ``m_notice_tdata``, ``m_notice_tkeep``, ``m_notice_tlast``, ``m_notice_tuser``
+     - out
+     - 64, 8, 1, 6
+     - Reject notices, three beats each, ``tuser`` the session.
+   * - ``m_audit_tvalid``, ``m_audit_tready``
+     - out, in
+     - 1
+     - Audit stream handshake.
+   * - ``m_audit_tdata``, ``m_audit_tkeep``, ``m_audit_tlast``
+     - out
+     - 64, 8, 1
+     - Audit records, five beats each.
+   * - ``time_ns``
+     - in
+     - 64
+     - Free-running time in nanoseconds.
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 12-bit address, 32-bit data: ``awvalid``, ``awready``, ``awaddr``,
+       ``awprot``, ``wvalid``, ``wready``, ``wdata``, ``wstrb``, ``bvalid``, ``bready``,
+       ``bresp``, ``arvalid``, ``arready``, ``araddr``, ``arprot``, ``rvalid``, ``rready``,
+       ``rdata``, ``rresp``.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, the OR of the enabled bits of ``IRQ_STATUS``.
+
+``tkeep`` is all ones on every output beat except the last beat of an egress message, where it is
+the input ``tkeep`` of that beat (or the cancel's length for a generated cancel).
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``MASS_CANCEL_EN``
+     - 1
+     - Mass-cancel generator present.
+   * - ``AUDIT_EN``
+     - 1
+     - Audit stream present.
+   * - ``RATIO_EN``
+     - 1
+     - Order-to-fill ratio window present.
+   * - ``NUM_ACCOUNTS``
+     - 4,096
+     - Accounts, a power of two.
+   * - ``NUM_INSTRUMENTS``
+     - 65,536
+     - Instruments, a power of two.
+   * - ``NUM_ORDERS``
+     - 65,536
+     - Order-store slots (live orders), a power of two.
+   * - ``NUM_POSITION_BUCKETS``
+     - 2,048
+     - Position-table buckets of eight ways, a power of two.
+   * - ``NUM_BOOK_BUCKETS``
+     - 8,192
+     - Book-index buckets per half, eight ways each, a power of two.
+
+With a feature parameter at 0 its logic is absent, its registers read as zero and ignore writes,
+and its port stays idle (``tvalid`` low). The check it performs always passes.
+
+Order ingress
+-------------
+
+A message is 1 to 192 bytes. Only its last beat may have a partial ``tkeep``, which must be
+contiguous from lane 0 (``8'h01``, ``8'h03`` up to ``8'hFF``). ``tuser`` must stay constant from
+the first beat to ``tlast``. Messages are not interleaved. An order-side message must arrive in
+consecutive cycles from its first beat to ``tlast``, because its fields are captured on a fixed
+schedule.
+
+Flow control
+~~~~~~~~~~~~
+
+``s_order_tready`` is decided once per message, before its first beat, and then stays high until
+``tlast`` is transferred, so the gate never stalls a message it has started. Between messages,
+``s_order_tready`` is high in a cycle exactly when all of the following hold:
+
+* the init sweep has finished (``STATUS.INIT_DONE``),
+* at least 6 cycles have passed since the previous first beat (c0 + 6 or later),
+* the egress FIFO was empty at the end of the previous cycle, so no released beat was waiting
+  beyond its 32-cycle time,
+* the notice FIFO and the audit FIFO can each take one record for every message already inside the
+  pipeline plus one more.
+
+Messages shorter than 48 bytes are therefore followed by a low ``s_order_tready`` until c6, and at
+48 bytes and above the ingress runs at the full beat rate. The FIFO rule returns the egress to the
+exact 32-cycle latency after any stall or cancel insertion, at the price of holding new messages
+back until the waiting beats have left.
+
+Framing faults
+~~~~~~~~~~~~~~
+
+The following are framing faults. A message with one is rejected with ``FRAMING`` (the notice byte
+count is 0), and none of its beats leaves on the egress.
+
+* a cycle between the first beat and ``tlast`` with ``s_order_tvalid`` low (a gap),
+* a beat whose ``tuser`` differs from the first beat's,
+* a 24th beat (192 bytes) without ``tlast``,
+* a beat without ``tlast`` whose ``tkeep`` is not ``8'hFF``, or a last beat whose ``tkeep`` is
+  zero or not contiguous from lane 0.
+
+After a fault the gate keeps ``s_order_tready`` high and discards beats until ``tlast``. The next
+message may start after that ``tlast`` once the flow-control conditions hold. A faulted message
+still has a verdict at c27 and a commit cycle at c25.
+
+Timing
+~~~~~~
+
+Every beat of a released message leaves in order, unchanged, with ``m_egress_tuser`` equal to its
+session. Let beat *b* be transferred on the ingress in cycle t(b). It is presented on the egress
+from cycle max(t(b) + 32, d(p) + 1), where d(p) is the departure cycle of the previous egress beat
+*p*, and it departs in the first such cycle in which ``m_egress_tready`` is high. Without egress
+stalls and generated cancels, every released beat therefore leaves exactly 32 cycles after it
+arrived. ``m_egress_tvalid`` never falls before the beat is taken.
+
+Order pipeline
+--------------
+
+The verdict of an order-side message is fixed in c27. The cycles below are the ones that
+verification depends on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - c0
+     - ``time_ns``, session, active bank and session and global kill sampled
+   * - c0 to c7
+     - first 64 bytes captured, zero beyond ``tlast``
+   * - c14
+     - keys ready, account kill sampled
+   * - c15
+     - reference-price entry read (see K_ref)
+   * - c24
+     - stateless pass bits registered, framing result known
+   * - c25
+     - commit cycle (C0), c26 C1
+   * - c27
+     - verdict
+   * - c32
+     - first beat presented on the egress
+
+The active bank sampled at c0 selects the templates, session config, cancel image, instrument config
+and account config used for the message.
+
+Templates and extraction
+------------------------
+
+No venue format is built in. Software loads up to 16 templates per direction into the template
+tables. Each template lists its type field, its kind and up to eight fields by byte offset within
+the first 64 bytes, width, and endianness. The window of a message is its first 64 bytes, with every
+byte past the last byte of the message read as zero.
+
+Template match
+~~~~~~~~~~~~~~
+
+Template *i* of the message's direction matches when all of the following hold:
+
+* ``VALID`` is set and ``KIND`` is a kind of that direction (0 to 2 for orders, 0 to 6 for reports),
+* ``LAYOUT`` equals the ``LAYOUT`` of the message's session config entry,
+* the type field (``TYPE_OFFSET``, ``TYPE_WIDTH`` + 1 bytes, ``TYPE_BE``) lies within the message,
+  that is ``TYPE_OFFSET + TYPE_WIDTH + 1 <= min(byte count, 64)``,
+* the type field read as an unsigned number equals ``TYPE_VALUE``.
+
+The lowest-numbered matching template is used. A message that matches none is rejected with
+``TEMPLATE``.
+
+Fields
+~~~~~~
+
+Field descriptor *f* gives ``PRESENT``, ``OFFSET`` (0 to 63), ``WIDTH`` (bytes minus 1, so 1 to 8
+bytes) and ``BE``. With ``BE`` set the byte at ``OFFSET`` is the most significant, otherwise the
+least significant. Every field is read as unsigned and zero-extended to 64 bits, except the price,
+which is sign-extended from its width. The descriptor index fixes the field's meaning.
+
+.. list-table::
+   :header-rows: 1
+
+   * - f
+     - Field
+     - Use
+   * - 0
+     - ``ACCOUNT``
+     - account, must be below ``NUM_ACCOUNTS``
+   * - 1
+     - ``INSTRUMENT``
+     - instrument, must be below ``NUM_INSTRUMENTS``
+   * - 2
+     - ``CLORDID``
+     - client order ID, 64 bits
+   * - 3
+     - ``SIDE``
+     - compared with ``SIDE_BUY``, ``SIDE_SELL`` and ``SIDE_SHORT`` in that order
+   * - 4
+     - ``QUANTITY``
+     - order quantity, or fill quantity in a fill report, 1 to 2^32 - 1
+   * - 5
+     - ``PRICE``
+     - signed price in wire units, scaled to ticks
+   * - 6
+     - ``LENGTH``
+     - message length in bytes, checked against the byte count
+   * - 7
+     - ``LOCATE``
+     - short-sell locate flag, set when non-zero
+
+The scaled price is the wire price times ``PRICE_SCALE`` (unsigned 32-bit), saturated
+symmetrically to plus or minus (2^63 - 1). A saturated price is a field error.
+
+Required fields
+~~~~~~~~~~~~~~~
+
+A new order and a cancel-replace need ``ACCOUNT``, ``INSTRUMENT``, ``CLORDID``, ``SIDE``,
+``QUANTITY`` and ``PRICE``. A cancel needs ``CLORDID``. Every report needs ``CLORDID``, and a fill
+needs ``QUANTITY``. A message of a matched template is rejected with ``FIELD`` (a report is counted
+in ``REPORTS_INVALID`` and not applied) when a required field is absent, or, for a new order or a
+replace, when the account or instrument is out of range, the side equals none of the three codes,
+the quantity is 0 or above 2^32 - 1, or the scaled price saturated. A fill with quantity 0 or above
+2^32 - 1 is invalid in the same way.
+
+Truncation and length
+~~~~~~~~~~~~~~~~~~~~~
+
+A message is rejected with ``TRUNCATED`` when a present field of its matched template ends past
+its last byte or past byte 63 (``OFFSET + WIDTH + 1 > min(byte count, 64)``). Software must keep
+every field within the first 64 bytes. It is rejected with ``LENGTH`` when its byte count is below
+``MIN_LENGTH`` or above ``MAX_LENGTH`` of the template, or when a present ``LENGTH`` field differs
+from the byte count.
+
+Checks
+------
+
+A message has exactly one reason code, the lowest-numbered code among the checks that fail, or
+``NONE`` when it is released. Checks that need a matched template pass for an unmatched message.
+A cancel is checked only for ``FRAMING``, ``TRUNCATED``, ``LENGTH``, ``TEMPLATE``, ``SESSION``,
+``PARITY``, ``FIELD`` (a missing ``CLORDID``) and ``UNKNOWN_ORDER``. It is exempt from kills,
+throttles, the ratio window and every price, size and exposure check. A cancel-replace is checked
+like a new order with its new quantity and price, plus the book checks.
+
+.. list-table:: Reason codes in priority order
+   :header-rows: 1
+   :widths: 6 22 72
+
+   * - Code
+     - Name
+     - Fails when
+   * - 0
+     - ``NONE``
+     - released
+   * - 1
+     - ``FRAMING``
+     - a framing fault of the ingress
+   * - 2
+     - ``TRUNCATED``
+     - a present field ends past the message or past byte 63
+   * - 3
+     - ``LENGTH``
+     - byte count outside the template's limits, or a ``LENGTH`` field that differs
+   * - 4
+     - ``TEMPLATE``
+     - no template matches
+   * - 5
+     - ``SESSION``
+     - the session's ``ENABLE`` is clear
+   * - 6
+     - ``KILLED``
+     - a new order or replace whose session, account or the global kill is set
+   * - 7
+     - ``PARITY``
+     - a parity error in a table entry the message uses
+   * - 8
+     - ``FIELD``
+     - a required field is missing or out of range
+   * - 9
+     - ``ACCOUNT``
+     - the account config entry's ``ENABLE`` is clear
+   * - 10
+     - ``INSTRUMENT``
+     - the instrument config entry's ``ENABLE`` is clear
+   * - 11
+     - ``RESTRICTED``
+     - the instrument's ``RESTRICTED`` is set
+   * - 12
+     - ``MAX_QUANTITY``
+     - quantity > ``MAX_QUANTITY`` of the instrument
+   * - 13
+     - ``MAX_NOTIONAL``
+     - quantity x abs(price), saturated to 2^63 - 1, > ``MAX_NOTIONAL`` of the account
+   * - 14
+     - ``COLLAR``
+     - the reference price is not valid, or abs(price - ref) x 10,000 > ``COLLAR_BPS`` x abs(ref)
+   * - 15
+     - ``SHORT_LOCATE``
+     - side is short sell and ``LOCATE`` is absent or zero
+   * - 16
+     - ``DUPLICATE``
+     - a new order whose (session, client order ID) is held by the book
+   * - 17
+     - ``UNKNOWN_ORDER``
+     - a cancel or replace whose (session, client order ID) is not live in the book
+   * - 18
+     - ``REPLACE_PENDING``
+     - a replace for an order that already has a replace pending
+   * - 19
+     - ``REPLACE_MISMATCH``
+     - a replace whose account, instrument or side differs from the live order's
+   * - 20
+     - ``BOOK_FULL``
+     - a new order whose two index buckets are both full, or no free order slot
+   * - 21
+     - ``POSITION_FULL``
+     - a new order for a pair that is not in the position table and whose bucket holds eight pairs
+   * - 22
+     - ``SHORT_SELL``
+     - a sell (not short sell) with quantity > net position - open sell quantity of the pair
+   * - 23
+     - ``EXPOSURE``
+     - the reservation increase would take the account's open quantity or notional for the side
+       above its limit
+   * - 24
+     - ``SESSION_THROTTLE``
+     - the session's rate bucket does not conform
+   * - 25
+     - ``ACCOUNT_THROTTLE``
+     - the account's rate bucket does not conform
+   * - 26
+     - ``RATIO``
+     - the account's ratio window has no credit
+
+The collar and notional arithmetic is exact integer arithmetic on the scaled values, with no
+rounding. The collar products are at most 80 bits wide. A sell and a short sell count as the sell
+side for exposure. Codes 16 to 26 belong to the state units (book, exposure and position,
+throttles).
+
+Parity
+~~~~~~
+
+Every table entry carries even parity over its data bits, computed on write and checked on every
+read. An order-side message uses its matched template, its session config entry and, for a new
+order or replace with the account or instrument in range, the account config entry, the
+instrument config entry and the instrument's reference-price entry, plus the state entries it reads
+from the book, position, exposure and throttle tables. A parity error in any entry it uses rejects
+it with ``PARITY`` unless a lower code applies. Because the data of an entry is kept as written and
+only its parity is wrong, the other checks still see the stored data.
+
+Every parity event is counted in ``PARITY_COUNT``. A parity event is one order-side message or
+report with at least one bad entry in use, or one host read of a bad entry. The first event after
+``PARITY_LOG`` was cleared is logged with its table and index (for a message, the bad entry with
+the lowest table number) and sets ``IRQ_STATUS.PARITY``.
+
+A report with a parity error in an entry it uses is not applied, is counted in
+``REPORTS_INVALID``, and sets the kill of its account, or the global kill when the account is not
+known or its entry is the bad one.
+
+Reference prices
+----------------
+
+The reference-price port writes one entry per transfer (``VALID`` set, price as given). It is
+ready in every cycle after the init sweep except the cycle in which an order reads the table
+(c15 of each message with a matched new-order or replace template) and cycles in which a host table
+access uses the table. An update transferred in cycle u is seen by an order with first beat in c0
+exactly when u <= c0 + K_ref, with **K_ref = 14**. A host write and a stream update of the same
+entry take effect in the order of their cycles.
+
+Verdict, notices and egress
+---------------------------
+
+A released message leaves on the egress as specified under Timing. A rejected message is dropped
+whole and answered with one reject notice. Notices leave in message order.
+
+.. list-table:: Reject notice (``m_notice``, three beats, ``tkeep`` all ones, ``tuser`` session)
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Content
+   * - 0
+     - 7:0
+     - reason code
+   * - 0
+     - 13:8
+     - session
+   * - 0
+     - 19:16
+     - template index (0 when unmatched)
+   * - 0
+     - 20
+     - template matched
+   * - 0
+     - 23:21
+     - kind of the matched template (0 when unmatched)
+   * - 0
+     - 31:24
+     - byte count (0 for ``FRAMING``)
+   * - 0
+     - 63:32, 15:14
+     - zero
+   * - 1
+     - 63:0
+     - client order ID (0 when the field was not present or the template did not match)
+   * - 2
+     - 63:0
+     - ``time_ns`` sampled at c0
+
+Audit records (five beats, ``tkeep`` all ones, ``tlast`` on beat 4) are written in verdict order,
+one per order-side message and one per generated cancel.
+
+.. list-table:: Audit record
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Content
+   * - 0
+     - 7:0
+     - reason code (0 released)
+   * - 0
+     - 13:8
+     - session
+   * - 0
+     - 19:16
+     - template index
+   * - 0
+     - 20
+     - template matched
+   * - 0
+     - 23:21
+     - kind
+   * - 0
+     - 31:24
+     - byte count
+   * - 0
+     - 33:32
+     - record type (0 order verdict, 1 generated cancel)
+   * - 1
+     - 63:0
+     - client order ID
+   * - 2
+     - 31:0, 47:32, 63:48
+     - quantity, instrument, account
+   * - 3
+     - 63:0
+     - price in ticks
+   * - 4
+     - 63:0
+     - ``time_ns`` at c0 (at the cancel's build for a generated cancel)
+
+Fields that the message did not carry read as zero in the notice and the audit record. For a
+``FRAMING`` reject the template, kind, byte count and client order ID fields are all zero. For any
+other reject they describe the matched template and the fields as extracted, with bytes past the
+end of the message read as zero.
+
+Reports
+-------
+
+The report stream follows the order ingress rules for ``tkeep``, ``tuser``, the 192-byte limit and
+the six-cycle spacing of first beats, but reports may have gaps. A report's timeline starts from the
+cycle r_end in which its ``tlast`` is transferred. Reports are scheduled in arrival order at
+r_sched = max(r_end, r_sched of the previous report + 6), so at most one report enters the
+extractor every six cycles. A framing fault, truncation, length fault, missing template match,
+parity error or field error makes the report invalid: it is counted in ``REPORTS_INVALID`` and not
+applied. ``SESSION.ENABLE`` does not apply to reports. A valid report is counted in
+``REPORTS_BY_KIND`` of its kind.
+
+State and commit order
+----------------------
+
+All state lives in tables that only a commit changes. Every operation that reads or writes state
+has one commit cycle, and the serialization order is the order of commit cycles.
+
+* An order-side message commits in c25, whatever its kind or verdict.
+* A report is ready in r_sched + **T_R** with **T_R = 24**. A host write to a state table accepted
+  in cycle w is ready in w + **T_H** with **T_H = 4**. Reports and host state writes are served in
+  order of their ready cycles, a report first on a tie. Each commits in the first cycle at or after
+  its ready cycle that is at least 2 cycles from every order commit and at least 2 cycles after the
+  previous served commit.
+* A host read of a state table and a walker visit take effect in any cycle, read only, and see
+  every commit before them.
+
+An order's state checks use the state left by every commit before c25, including those of the
+orders just before it. The state changes of a rejected message are discarded.
+
+Open-order book
+~~~~~~~~~~~~~~~
+
+The book holds up to ``NUM_ORDERS`` live orders keyed by (session, client order ID). The index is
+two-choice: each half has ``NUM_BOOK_BUCKETS`` buckets of eight ways. The key is the 70-bit value
+{session, client order ID} with the session in the upper bits. Bucket bit *r* of the left half is
+the parity of (key AND ``BOOK_LEFT_ROWS[r]``), and likewise for the right half with
+``BOOK_RIGHT_ROWS``. A table of ``2^n`` buckets uses rows 0 to n - 1. The row constants are listed
+in the appendix. An insert goes to the half whose bucket holds fewer keys, the left on a tie. A new
+order fails with ``BOOK_FULL`` when both of its buckets hold eight keys or no order slot is free.
+
+A book entry reserves rq = max(open quantity, pending quantity) and rn = max(open notional, pending
+notional) while a replace is pending, and its open values otherwise. Open notional is quantity x
+abs(price), saturated to 2^63 - 1.
+
+.. list-table:: Effects of released orders and reports
+   :header-rows: 1
+
+   * - Event
+     - Book
+     - Exposure and position
+   * - new order released
+     - insert with open = quantity, price, open notional
+     - reserve, live count + 1, allocate the pair if new
+   * - replace released
+     - set pending (quantity, price, notional)
+     - reserve any increase of rq and rn at once
+   * - fill f
+     - open -= min(f, open), open notional = open x abs(price), delete at zero
+     - release the difference, net position +/- filled quantity (plus for a buy), ratio credits +
+       ``FILL_RATIO``, on delete live count - 1
+   * - replace ack
+     - open = pending quantity, price and notional the pending values, clear pending
+     - release any decrease
+   * - replace reject
+     - clear pending
+     - release the difference
+   * - cancel confirm or order reject
+     - delete
+     - release everything, live count - 1
+   * - new ack, cancel reject
+     - none
+     - none
+   * - unknown order
+     - none
+     - counted in ``REPORTS_UNKNOWN``
+
+The account exposure of a side, and the open sell quantity of a pair, equal the sum of the
+reservations of its live orders. Every event changes the reservation by (new - old). A fill's
+notional uses the open price, or the pending price when a replace ack for the order committed
+before it. Every delete of a book entry decrements its pair's live count, and the position entry is
+freed in that commit when the live count and the net position are both zero.
+
+When an order ends while a replace is pending, its key stays in the book with zero reservation,
+marked ended, until a replace ack or replace reject for it commits. A new order with that key is
+rejected with ``DUPLICATE`` until then, and any other report for the ended key is counted in
+``REPORTS_UNKNOWN``. This keeps a late replace reject from matching a new order that reuses the ID.
+
+An order has at most one replace pending. A replace for an order with one pending is rejected with
+``REPLACE_PENDING``.
+
+Exposure and position
+~~~~~~~~~~~~~~~~~~~~~
+
+The position table has ``NUM_POSITION_BUCKETS`` buckets of eight ways keyed by {account,
+instrument} (28 bits, account upper), hashed with ``POSITION_ROWS``. A new pair whose bucket holds
+eight other pairs fails with ``POSITION_FULL``. ``EXPOSURE`` compares the side's open quantity and
+open notional after the change with ``OPEN_QUANTITY_LIMIT`` and ``OPEN_NOTIONAL_LIMIT`` of that
+side. A limit of zero allows no open orders on that side.
+
+Throttles
+~~~~~~~~~
+
+Each session and each account has a GCRA bucket on the time sampled at c0. With interval I and
+tolerance L the order conforms when TAT <= now + L, and a released order sets TAT = max(TAT, now) +
+I. An interval of zero disables the bucket. The ratio window (``RATIO_EN``, per account with
+``RATIO_ENABLE``) is tumbling: window = now >> ``WINDOW_SHIFT``. A new window resets the credits to
+``BASE_ALLOWANCE``. A released order needs and uses one credit, and a valid fill report adds
+``FILL_RATIO`` credits, saturating at 2^32 - 1. Throttle state changes only for a released order or
+a fill.
+
+Kill and mass cancel
+--------------------
+
+A kill sets or clears the global kill, a session's kill or an account's kill through
+``KILL_CONTROL``. A kill written in cycle w applies to every message whose first beat is in c0 >= w
++ 4 and to none before. A killed scope rejects new orders and replaces with ``KILLED``. It does not
+stop cancels or reports.
+
+A kill write with ``MASS_CANCEL`` set marks its scope for a pass. Each scope has its own
+pending-pass bit, so a kill write always takes effect at once and its request cannot be lost. The
+walker serves pending scopes one at a time (global first, then sessions, then accounts, each by
+number). A pass for a kill written in cycle w starts no earlier than w + 36 and only once every
+message with c0 <= w + 3 has left the egress. A pass follows the scope's list of live orders (a
+global pass follows every session list in turn). For every order whose session, account or the
+global kill is set at its visit, it builds a cancel. A delete of the order under the walker's cursor
+advances the cursor. On a parity error in a list link or head, the event is logged and the pass is
+completed by a scan of every order-store slot for live orders in scope.
+
+A cancel is built from the cancel image of the session's ``LAYOUT``: the image bytes up to its
+``LENGTH``, with every present field of the image's cancel template overwritten by the order's
+value (``CLORDID``, ``ACCOUNT``, ``INSTRUMENT``, ``SIDE`` as the template's side code,
+``QUANTITY`` as the open quantity, ``PRICE`` as wire price, which is the tick price when the scale is
+1, and ``LENGTH`` as the image length). Cancel k of a pass is due at the pass start + 8k. A due
+cancel takes the next message boundary on the egress ahead of released messages, and overdue
+cancels leave back to back, so the pass emits one cancel every 8 cycles while in-scope orders remain.
+Exposure is released only by the exchange's cancel confirm.
+
+Control
+-------
+
+Host writes to templates, session config, cancel images, instrument config and account config go to
+the shadow bank. A write of ``COMMIT`` in cycle w flips the active bank for every message whose
+first beat is in c0 >= w + 4, and for no message before. Host table writes to banked tables are
+held for 24 cycles after a commit, until every message that sampled the old bank has read its
+tables (``STATUS.SHADOW_HOLD``). Software brings the new shadow bank up to date itself.
+
+Reset and init
+~~~~~~~~~~~~~~
+
+The block has one clock and one reset, so a reset always covers the whole block. While ``rst_n``
+is low every ready and valid output is low and ``irq`` is low. Reset clears the control state,
+registers, counters, kill state and the flop tables (templates invalid, sessions disabled), then
+an init sweep writes every SRAM entry to zero data with valid parity (configs disabled, reference
+prices invalid, state tables empty). The sweep takes at most 2 x ``NUM_INSTRUMENTS`` + 64 cycles.
+Until it ends (``STATUS.INIT_DONE``) the stream ports are not ready and table commands answer
+``SLVERR``, while register reads and writes work from the first cycle after reset.
+
+Host interface
+--------------
+
+The AXI4-Lite slave accepts a write when both ``awvalid`` and ``wvalid`` are high, raising
+``awready`` and ``wready`` together for one cycle. That cycle is the write cycle w. ``bvalid``
+follows in the next cycle and holds until ``bready``. A read is accepted when ``arvalid`` is high
+and no read response is waiting, and ``rvalid`` follows in the next cycle. A write and a read can
+be accepted in the same cycle, and they do not order against each other. A read of an unmapped
+address returns 0 with ``SLVERR``. A write to an unmapped or read-only address, a write with
+``wstrb`` other than ``4'hF``, a table command while a table access is busy, with an unknown table
+or an index out of range, or before the init sweep ends, has no effect and answers ``SLVERR``.
+``awprot`` and ``arprot`` are ignored.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - 0x000
+     - ``ID``
+     - RO
+     - ``0x50544731``
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - ``0x00010000``
+   * - 0x008
+     - ``FEATURES``
+     - RO
+     - [0] ``MASS_CANCEL_EN``, [1] ``AUDIT_EN``, [2] ``RATIO_EN``, [12:8] log2 accounts, [20:16]
+       log2 instruments, [28:24] log2 orders
+   * - 0x010
+     - ``CONTROL``
+     - RW
+     - [0] ``COUNTER_CLEAR``, writing 1 clears every counter, reads 0
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - [0] ``INIT_DONE``, [1] ``ACTIVE_BANK``, [2] ``TABLE_BUSY``, [3] ``SHADOW_HOLD``, [4]
+       ``TABLE_PARITY`` (the last table read had a parity error)
+   * - 0x018
+     - ``COMMIT``
+     - WO
+     - writing [0] = 1 flips the active bank, reads 0
+   * - 0x020
+     - ``IRQ_STATUS``
+     - RW1C
+     - [0] ``PARITY``, [1] ``KILL``, [2] ``PASS_DONE``
+   * - 0x024
+     - ``IRQ_MASK``
+     - RW
+     - enables for ``IRQ_STATUS``, reset 0
+   * - 0x030
+     - ``PARITY_COUNT``
+     - RO
+     - parity events
+   * - 0x034
+     - ``PARITY_LOG``
+     - RW
+     - [31] ``VALID``, [28:24] table, [19:0] index. Any write clears it.
+   * - 0x038
+     - ``PARITY_INJECT``
+     - RW
+     - [4:0] table, [8] ``ARM``. The next write to that table from any source stores inverted
+       parity, then ``ARM`` clears.
+   * - 0x040
+     - ``TABLE_CONTROL``
+     - WO
+     - [0] ``WRITE``, [1] ``ACTIVE`` (read the active bank), [12:8] table. A write starts the
+       access at ``TABLE_INDEX``.
+   * - 0x044
+     - ``TABLE_INDEX``
+     - RW
+     - [19:0] entry index
+   * - 0x080 to 0x0CC
+     - ``DATA0`` to ``DATA19``
+     - RW
+     - staging window, written before a table write, read after a table read
+   * - 0x100 + 4r
+     - ``VERDICT_COUNT[r]``
+     - RO
+     - r = 0 released messages, r = 1 to 26 rejects with reason r
+   * - 0x180
+     - ``CANCELS_GENERATED``
+     - RO
+     - generated cancels
+   * - 0x184
+     - ``REPORTS_INVALID``
+     - RO
+     - invalid reports
+   * - 0x188
+     - ``REPORTS_UNKNOWN``
+     - RO
+     - reports for no live order
+   * - 0x1A0 + 4k
+     - ``REPORTS_BY_KIND[k]``
+     - RO
+     - valid reports of kind k, k = 0 to 6
+   * - 0x200
+     - ``KILL_CONTROL``
+     - WO
+     - [0] ``SET`` (clear when 0), [2:1] scope (0 global, 1 session, 2 account), [3]
+       ``MASS_CANCEL``, [31:16] session or account
+   * - 0x204
+     - ``KILL_STATUS``
+     - RO
+     - [0] global kill, [1] pass active, [2] pass pending
+   * - 0x208
+     - ``SESSION_KILL_LO``
+     - RO
+     - kill bits of sessions 0 to 31
+   * - 0x20C
+     - ``SESSION_KILL_HI``
+     - RO
+     - kill bits of sessions 32 to 63
+   * - 0x210
+     - ``ACCOUNT_KILL_INDEX``
+     - RW
+     - [15:0] account
+   * - 0x214
+     - ``ACCOUNT_KILL_STATE``
+     - RO
+     - [0] kill bit of that account
+
+Counters are 32 bits and wrap. Reserved bits read as zero and writes to them are ignored. Offsets
+0x100 to 0x1FF that are not listed read as zero with ``OKAY``.
+
+Table access
+~~~~~~~~~~~~
+
+A table access copies one entry between the staging window and a table. ``STATUS.TABLE_BUSY`` is
+set from the write of ``TABLE_CONTROL`` until the access completes, which is within 64 cycles for
+every table. A read of a banked table reads the shadow bank unless ``ACTIVE`` is set. A read of an
+entry with a parity error still returns its data and sets ``STATUS.TABLE_PARITY``. Staging bits
+beyond an entry's width are written as zero by a read and ignored by a write.
+
+.. list-table:: Tables
+   :header-rows: 1
+
+   * - Id
+     - Table
+     - Entries
+     - Banked
+     - Host
+   * - 0
+     - order templates
+     - 16
+     - yes
+     - RW
+   * - 1
+     - report templates
+     - 16
+     - yes
+     - RW
+   * - 2
+     - session config
+     - 64
+     - yes
+     - RW
+   * - 3
+     - cancel images
+     - 4 (one per layout)
+     - yes
+     - RW
+   * - 4
+     - instrument config
+     - ``NUM_INSTRUMENTS``
+     - yes
+     - RW
+   * - 5
+     - account config
+     - ``NUM_ACCOUNTS``
+     - yes
+     - RW
+   * - 6
+     - reference prices
+     - ``NUM_INSTRUMENTS``
+     - no
+     - RW
+   * - 7
+     - account exposure
+     - ``NUM_ACCOUNTS``
+     - no
+     - RW, commits at w + T_H
+   * - 8
+     - position (index bucket x 8 + way)
+     - 8 x ``NUM_POSITION_BUCKETS``
+     - no
+     - RW, commits at w + T_H
+   * - 9
+     - order store
+     - ``NUM_ORDERS``
+     - no
+     - RO
+   * - 10
+     - account throttle
+     - ``NUM_ACCOUNTS``
+     - no
+     - RO
+   * - 11
+     - session throttle
+     - 64
+     - no
+     - RO
+
+Tables 7 to 11 belong to the state units and answer ``SLVERR`` until those units are present.
+
+Entry layouts
+~~~~~~~~~~~~~
+
+Bit *n* of the staging window is bit n mod 32 of ``DATA``\ (n div 32).
+
+.. list-table:: Template entry
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - DATA0
+     - 0
+     - ``VALID``
+   * - DATA0
+     - 3:1
+     - ``KIND``
+   * - DATA0
+     - 5:4
+     - ``LAYOUT``
+   * - DATA0
+     - 11:6
+     - ``TYPE_OFFSET``
+   * - DATA0
+     - 13:12
+     - ``TYPE_WIDTH`` (bytes minus 1)
+   * - DATA0
+     - 14
+     - ``TYPE_BE``
+   * - DATA0
+     - 23:16
+     - ``MIN_LENGTH``
+   * - DATA0
+     - 31:24
+     - ``MAX_LENGTH``
+   * - DATA1
+     - 31:0
+     - ``TYPE_VALUE``
+   * - DATA2
+     - 31:0
+     - ``PRICE_SCALE``
+   * - DATA3
+     - 7:0, 15:8, 23:16
+     - ``SIDE_BUY``, ``SIDE_SELL``, ``SIDE_SHORT``
+   * - DATA4 + f div 2
+     - 16 (f mod 2) + 10 to 16 (f mod 2)
+     - descriptor f: [0] ``PRESENT``, [6:1] ``OFFSET``, [9:7] ``WIDTH``, [10] ``BE``
+
+.. list-table:: Session config, cancel image, instrument config and reference price entries
+   :header-rows: 1
+
+   * - Table
+     - Word
+     - Field
+   * - session config
+     - DATA0
+     - [0] ``ENABLE``, [2:1] ``LAYOUT``
+   * - session config
+     - DATA1, DATA2
+     - ``GCRA_INTERVAL``, ``GCRA_TOLERANCE`` (ns)
+   * - cancel image
+     - DATA0 to DATA15
+     - image bytes 0 to 63, byte k in DATA(k div 4) bits 8 (k mod 4) + 7 to 8 (k mod 4)
+   * - cancel image
+     - DATA16
+     - [7:0] ``LENGTH`` (1 to 64), [11:8] cancel template (order template index)
+   * - instrument config
+     - DATA0
+     - [0] ``ENABLE``, [1] ``RESTRICTED``, [31:16] ``COLLAR_BPS``
+   * - instrument config
+     - DATA1
+     - ``MAX_QUANTITY``
+   * - reference price
+     - DATA0
+     - [0] ``VALID``
+   * - reference price
+     - DATA1, DATA2
+     - price, low word first
+
+.. list-table:: Account config entry
+   :header-rows: 1
+
+   * - Word
+     - Field
+   * - DATA0
+     - [0] ``ENABLE``, [1] ``RATIO_ENABLE``, [13:8] ``WINDOW_SHIFT``
+   * - DATA1, DATA2
+     - ``MAX_NOTIONAL``
+   * - DATA3, DATA4
+     - ``OPEN_QUANTITY_LIMIT`` buy, sell
+   * - DATA5, DATA6
+     - ``OPEN_NOTIONAL_LIMIT`` buy
+   * - DATA7, DATA8
+     - ``OPEN_NOTIONAL_LIMIT`` sell
+   * - DATA9, DATA10
+     - ``GCRA_INTERVAL``, ``GCRA_TOLERANCE`` (ns)
+   * - DATA11
+     - [15:0] ``BASE_ALLOWANCE``, [31:16] ``FILL_RATIO``
+
+.. list-table:: State entries (read back after every random run)
+   :header-rows: 1
+
+   * - Table
+     - Word
+     - Field
+   * - account exposure
+     - DATA0, DATA1[15:0]
+     - open quantity buy (48 bits)
+   * - account exposure
+     - DATA2, DATA3[15:0]
+     - open quantity sell (48 bits)
+   * - account exposure
+     - DATA4, DATA5
+     - open notional buy
+   * - account exposure
+     - DATA6, DATA7
+     - open notional sell
+   * - position
+     - DATA0
+     - [0] ``VALID``, [31:16] account
+   * - position
+     - DATA1
+     - [15:0] instrument, [31:16] live count
+   * - position
+     - DATA2, DATA3
+     - net position (signed)
+   * - position
+     - DATA4, DATA5[15:0]
+     - open sell quantity (48 bits)
+
+Interrupts
+~~~~~~~~~~
+
+``IRQ_STATUS.PARITY`` is set by the first logged parity event, ``KILL`` by any change of kill state,
+and ``PASS_DONE`` when a mass-cancel pass ends. ``irq`` is high while any bit set in ``IRQ_STATUS``
+is enabled in ``IRQ_MASK``.
+
+Appendix: hash rows
+-------------------
+
+The rows are 70-bit (book) and 28-bit (position) constants, written here in hexadecimal, row 0
+first. They are produced by the project's hash generator and also appear in the hash package of
+the RTL.
+
+.. include:: hash_rows.inc
+   :literal:
