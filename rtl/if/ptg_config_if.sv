@@ -7,7 +7,7 @@ interface ptg_config_if;
   logic               instrument_parity_error;
   account_config_t    account;
   logic               account_parity_error;
-  reference_price_t   reference;
+  reference_price_t   reference_price;
   logic               reference_parity_error;
 
   modport source(
@@ -16,7 +16,7 @@ interface ptg_config_if;
       output instrument_parity_error,
       output account,
       output account_parity_error,
-      output reference,
+      output reference_price,
       output reference_parity_error
   );
   modport sink(
@@ -25,7 +25,7 @@ interface ptg_config_if;
       input instrument_parity_error,
       input account,
       input account_parity_error,
-      input reference,
+      input reference_price,
       input reference_parity_error
   );
 endinterface

@@ -1,13 +1,13 @@
 interface ptg_frame_if;
   import ptg_pkg::*;
 
-  // message start, in c0
+  // message start, in c0 + 1
   logic                        start;
   logic [SESSION_WIDTH-1:0]    start_session;
   logic [TIME_WIDTH-1:0]       start_time;
   logic                        start_bank;
 
-  // framing result, c24 for orders and r_end + 1 for reports
+  // framing result, c24 for orders and r_sched + 1 for reports
   logic                        done;
   logic [BYTE_COUNT_WIDTH-1:0] byte_count;
   logic                        fault;
