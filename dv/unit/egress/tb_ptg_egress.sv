@@ -1,0 +1,1169 @@
+module tb_ptg_egress;
+  import ptg_pkg::*;
+
+  parameter bit AUDIT_ENABLE = 1'b1;
+
+  localparam int unsigned DefaultSeed = 32'd61_027;
+  localparam int RecordDepth = 8;
+  localparam int FailPrintLimit = 20;
+  localparam int ResetCycles = 6;
+  localparam int ResetWaitLimit = 4000;
+  localparam int DrainLimit = 20_000;
+  localparam int QuietCycles = 200;
+  localparam int CycleLimit = 3_000_000;
+  localparam int MinimumFifoPeak = 48;
+  localparam int LongStallCycles = 300;
+
+  typedef enum int {
+    StreamEgress,
+    StreamNotice,
+    StreamAudit,
+    StreamCount
+  } stream_e;
+
+  typedef enum int {
+    ReadyAlways,
+    ReadyRandom,
+    ReadyLongStall,
+    ReadyPosition
+  } ready_mode_e;
+
+  typedef enum int {
+    LengthMixed,
+    LengthFull,
+    LengthShort,
+    LengthSpacing
+  } length_mode_e;
+
+  typedef struct {
+    string        name;
+    int           messages;
+    int           release_percent;
+    int           idle_percent;
+    length_mode_e lengths;
+    ready_mode_e  ready_mode[StreamCount];
+    int           ready_percent;
+    int           stall_cycles;
+    int           stall_delay;
+    int           reset_after;
+    bit           drain_after;
+    bit           exact_latency;
+  } phase_t;
+
+  typedef struct {
+    int                              c0;
+    int                              beats;
+    int                              sent_beats;
+    int                              phase;
+    logic [SESSION_WIDTH-1:0]        session;
+    logic [DATA_WIDTH-1:0]           data[MAX_MSG_BEATS];
+    logic [KEEP_WIDTH-1:0]           last_keep;
+    reason_vector_t                  fail;
+    reason_e                         reason;
+    logic                            matched;
+    logic [TEMPLATE_INDEX_WIDTH-1:0] template_index;
+    logic [2:0]                      kind;
+    logic [BYTE_COUNT_WIDTH-1:0]     byte_count;
+    logic [CLORDID_WIDTH-1:0]        clordid;
+    logic [ACCOUNT_ID_WIDTH-1:0]     account;
+    logic [INSTRUMENT_ID_WIDTH-1:0]  instrument;
+    side_e                           side;
+    logic [QUANTITY_WIDTH-1:0]       quantity;
+    logic [PRICE_WIDTH-1:0]          price;
+    logic [NOTIONAL_WIDTH-1:0]       notional;
+    logic [TIME_WIDTH-1:0]           timestamp;
+  } message_t;
+
+  typedef struct {
+    int                          arrival;
+    int                          phase;
+    logic                        sop;
+    logic                        last;
+    logic [DATA_WIDTH-1:0]       data;
+    logic [KEEP_WIDTH-1:0]       keep;
+    logic [BEAT_INDEX_WIDTH-1:0] index;
+    logic [SESSION_WIDTH-1:0]    session;
+  } beat_t;
+
+  typedef struct {
+    logic [DATA_WIDTH-1:0]    data;
+    logic                     last;
+    logic [SESSION_WIDTH-1:0] session;
+    reason_e                  reason;
+  } record_beat_t;
+
+  // dut connections
+  logic clk;
+  logic rst_n;
+
+  ptg_beat_if order_beat ();
+  ptg_beat_if held_beat ();
+  ptg_frame_if frame ();
+  ptg_check_if check ();
+  ptg_verdict_if verdict ();
+  ptg_credit_if credit ();
+
+  logic                     m_egress_tvalid;
+  logic                     m_egress_tready;
+  logic [   DATA_WIDTH-1:0] m_egress_tdata;
+  logic [   KEEP_WIDTH-1:0] m_egress_tkeep;
+  logic                     m_egress_tlast;
+  logic [SESSION_WIDTH-1:0] m_egress_tuser;
+
+  logic                     m_notice_tvalid;
+  logic                     m_notice_tready;
+  logic [   DATA_WIDTH-1:0] m_notice_tdata;
+  logic [   KEEP_WIDTH-1:0] m_notice_tkeep;
+  logic                     m_notice_tlast;
+  logic [SESSION_WIDTH-1:0] m_notice_tuser;
+
+  logic                     m_audit_tvalid;
+  logic                     m_audit_tready;
+  logic [   DATA_WIDTH-1:0] m_audit_tdata;
+  logic [   KEEP_WIDTH-1:0] m_audit_tkeep;
+  logic                     m_audit_tlast;
+
+  ptg_hold_line u_hold_line (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_beat (order_beat),
+      .out_beat(held_beat)
+  );
+
+  ptg_verdict u_verdict (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .check  (check),
+      .verdict(verdict)
+  );
+
+  ptg_egress u_egress (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .held    (held_beat),
+      .verdict (verdict),
+      .credit  (credit),
+      .m_tvalid(m_egress_tvalid),
+      .m_tready(m_egress_tready),
+      .m_tdata (m_egress_tdata),
+      .m_tkeep (m_egress_tkeep),
+      .m_tlast (m_egress_tlast),
+      .m_tuser (m_egress_tuser)
+  );
+
+  ptg_notice u_notice (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .frame   (frame),
+      .verdict (verdict),
+      .credit  (credit),
+      .m_tvalid(m_notice_tvalid),
+      .m_tready(m_notice_tready),
+      .m_tdata (m_notice_tdata),
+      .m_tkeep (m_notice_tkeep),
+      .m_tlast (m_notice_tlast),
+      .m_tuser (m_notice_tuser)
+  );
+
+  ptg_audit #(
+      .ENABLE(AUDIT_ENABLE)
+  ) u_audit (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .frame   (frame),
+      .verdict (verdict),
+      .credit  (credit),
+      .m_tvalid(m_audit_tvalid),
+      .m_tready(m_audit_tready),
+      .m_tdata (m_audit_tdata),
+      .m_tkeep (m_audit_tkeep),
+      .m_tlast (m_audit_tlast)
+  );
+
+  initial clk = 1'b0;
+  always #1.28 clk = ~clk;
+
+  // test state
+  phase_t phases[$];
+  message_t messages[$];
+  int pipeline[$];
+  beat_t held_expected[$];
+  beat_t egress_expected[$];
+  record_beat_t notice_expected[$];
+  record_beat_t audit_expected[$];
+
+  int cycle;
+  int unsigned failures;
+  bit finished;
+
+  int phase_index;
+  int phase_started;
+  int phase_wait_start;
+  bit reset_done_in_phase;
+  int reset_left;
+
+  bit in_message;
+  int current_id;
+  int last_c0;
+  int last_end;
+  int transfer_id;
+  int transfer_index;
+
+  int last_departure;
+  bit expected_egress_ok;
+  bit expected_notice_ok;
+  bit expected_audit_ok;
+  int notice_records;
+  int audit_records;
+  int in_flight;
+
+  int position[StreamCount];
+  int stall_target[StreamCount];
+  int stall_left[StreamCount];
+  int long_stall_left[StreamCount];
+  int long_stall_at[StreamCount];
+
+  // results
+  int unsigned exact_beats[$];
+  int unsigned delayed_beats[$];
+  int unsigned blocked_in_phase[$];
+  int unsigned blocked_by[StreamCount];
+  int unsigned stall_hits[StreamCount][MAX_MSG_BEATS];
+  int unsigned reasons_seen[NUM_REASONS];
+  int unsigned audit_reasons_seen[NUM_REASONS];
+  int unsigned released_messages;
+  int unsigned rejected_messages;
+  int unsigned egress_beats;
+  int unsigned notices_received;
+  int unsigned audits_received;
+  int unsigned framing_silent;
+  int unsigned framing_partial;
+  int unsigned resets;
+  int unsigned lost_in_reset;
+  int unsigned first_after_reset;
+  int fifo_peak;
+  int egress_waiting;
+  bit rst_n_previous;
+  bit force_start;
+
+  function automatic int stream_positions(stream_e stream);
+    case (stream)
+      StreamEgress: return MAX_MSG_BEATS;
+      StreamNotice: return NOTICE_BEATS;
+      default: return AUDIT_BEATS;
+    endcase
+  endfunction
+
+  task automatic fail(input string text);
+    failures++;
+    if (failures <= FailPrintLimit) $display("FAIL cycle %0d: %s", cycle, text);
+  endtask
+
+  // test plan
+  function automatic phase_t make_phase(
+      string name, int message_count, int release_percent, int idle_percent, length_mode_e lengths,
+      ready_mode_e egress_mode, ready_mode_e notice_mode, ready_mode_e audit_mode);
+    phase_t phase;
+    phase.name = name;
+    phase.messages = message_count;
+    phase.release_percent = release_percent;
+    phase.idle_percent = idle_percent;
+    phase.lengths = lengths;
+    phase.ready_mode[StreamEgress] = egress_mode;
+    phase.ready_mode[StreamNotice] = notice_mode;
+    phase.ready_mode[StreamAudit] = audit_mode;
+    phase.ready_percent = 70;
+    phase.stall_cycles = 1;
+    phase.stall_delay = 0;
+    phase.reset_after = -1;
+    phase.drain_after = 1'b0;
+    phase.exact_latency = 1'b0;
+    return phase;
+  endfunction
+
+  task automatic build_plan();
+    phase_t phase;
+
+    phase = make_phase("full rate", 600, 70, 0, LengthMixed, ReadyAlways, ReadyAlways, ReadyAlways);
+    phase.drain_after = 1'b1;
+    phase.exact_latency = 1'b1;
+    phases.push_back(phase);
+
+    phase = make_phase(
+        "48-byte messages back to back",
+        600,
+        100,
+        0,
+        LengthSpacing,
+        ReadyAlways,
+        ReadyAlways,
+        ReadyAlways
+    );
+    phase.drain_after = 1'b1;
+    phase.exact_latency = 1'b1;
+    phases.push_back(phase);
+
+    phase = make_phase("random ready", 4000, 60, 20, LengthMixed, ReadyRandom, ReadyRandom,
+                       ReadyRandom);
+    phases.push_back(phase);
+
+    phase = make_phase("egress long stalls", 500, 80, 10, LengthMixed, ReadyLongStall, ReadyAlways,
+                       ReadyAlways);
+    phase.reset_after = 250;
+    phases.push_back(phase);
+
+    phase = make_phase(
+        "egress stall behind full messages",
+        60,
+        100,
+        0,
+        LengthFull,
+        ReadyLongStall,
+        ReadyAlways,
+        ReadyAlways
+    );
+    phase.stall_delay = 100;
+    phase.drain_after = 1'b1;
+    phases.push_back(phase);
+
+    phase = make_phase("notice long stalls", 400, 20, 10, LengthShort, ReadyAlways, ReadyLongStall,
+                       ReadyAlways);
+    phases.push_back(phase);
+
+    phase = make_phase("audit long stalls", 400, 50, 10, LengthShort, ReadyAlways, ReadyAlways,
+                       ReadyLongStall);
+    phases.push_back(phase);
+
+    phase = make_phase(
+        "egress stall at each beat",
+        2 * MAX_MSG_BEATS + 2,
+        100,
+        0,
+        LengthFull,
+        ReadyPosition,
+        ReadyAlways,
+        ReadyAlways
+    );
+    phase.stall_cycles = 1;
+    phase.drain_after = 1'b1;
+    phases.push_back(phase);
+
+    phase = make_phase(
+        "egress long stall at each beat",
+        MAX_MSG_BEATS + 2,
+        100,
+        0,
+        LengthFull,
+        ReadyPosition,
+        ReadyAlways,
+        ReadyAlways
+    );
+    phase.stall_cycles = 5;
+    phase.drain_after = 1'b1;
+    phases.push_back(phase);
+
+    phase = make_phase(
+        "record stall at each beat",
+        40,
+        0,
+        0,
+        LengthShort,
+        ReadyAlways,
+        ReadyPosition,
+        ReadyPosition
+    );
+    phase.stall_cycles = 3;
+    phase.drain_after = 1'b1;
+    phases.push_back(phase);
+
+    phase = make_phase("mixed stalls", 4000, 55, 15, LengthMixed, ReadyRandom, ReadyLongStall,
+                       ReadyRandom);
+    phase.ready_percent = 85;
+    phase.reset_after = 700;
+    phase.drain_after = 1'b1;
+    phases.push_back(phase);
+
+    foreach (phases[index]) begin
+      exact_beats.push_back(0);
+      delayed_beats.push_back(0);
+      blocked_in_phase.push_back(0);
+    end
+  endtask
+
+  // stimulus
+  function automatic int random_beats(length_mode_e lengths);
+    int pick;
+    case (lengths)
+      LengthFull: return MAX_MSG_BEATS;
+      LengthShort: return $urandom_range(3, 1);
+      LengthSpacing: return MSG_SPACING;
+      default: begin
+        pick = $urandom_range(99);
+        if (pick < 30) return $urandom_range(5, 1);
+        if (pick < 55) return 6;
+        if (pick < 80) return $urandom_range(MAX_MSG_BEATS - 1, 7);
+        return MAX_MSG_BEATS;
+      end
+    endcase
+  endfunction
+
+  function automatic logic [63:0] random_word();
+    return {$urandom, $urandom};
+  endfunction
+
+  function automatic reason_vector_t random_fail(output reason_e reason);
+    int code;
+    reason_vector_t vector;
+    reason_vector_t above;
+    code   = ($urandom_range(9) == 0) ? int'(REASON_FRAMING) : $urandom_range(NUM_REASONS - 1, 1);
+    reason = reason_e'(code);
+    vector = reason_vector_t'(1) << code;
+    if ($urandom_range(1) == 1) begin
+      above = ((reason_vector_t'(1) << NUM_REASONS) - 1) & ~((reason_vector_t'(2) << code) - 1);
+      vector |= reason_vector_t'($urandom) & above;
+    end
+    return vector;
+  endfunction
+
+  task automatic start_message();
+    message_t message;
+    beat_t beat;
+    int id;
+    int keep_bytes;
+    bit release_message;
+
+    message.c0 = cycle;
+    message.beats = random_beats(phases[phase_index].lengths);
+    message.phase = phase_index;
+    message.session = SESSION_WIDTH'($urandom);
+    foreach (message.data[index]) message.data[index] = random_word();
+    keep_bytes = $urandom_range(BEAT_BYTES, 1);
+    message.last_keep = KEEP_WIDTH'((16'd1 << keep_bytes) - 16'd1);
+    message.timestamp = random_word();
+    message.notional = random_word();
+
+    release_message = $urandom_range(99) < phases[phase_index].release_percent;
+    if (release_message) begin
+      message.fail   = '0;
+      message.reason = REASON_NONE;
+    end else begin
+      message.fail = random_fail(message.reason);
+    end
+
+    // extracted fields, with the garbage a faulted message may carry
+    message.matched = $urandom_range(7) != 0 || message.reason == REASON_FRAMING;
+    if (message.matched) begin
+      message.template_index = TEMPLATE_INDEX_WIDTH'($urandom);
+      message.kind = 3'($urandom_range(2));
+      message.clordid = ($urandom_range(9) == 0) ? '0 : random_word();
+      message.account = ACCOUNT_ID_WIDTH'($urandom);
+      message.instrument = INSTRUMENT_ID_WIDTH'($urandom);
+      message.side = side_e'($urandom_range(2));
+      message.quantity = $urandom;
+      message.price = random_word();
+    end else begin
+      message.template_index = '0;
+      message.kind = '0;
+      message.clordid = '0;
+      message.account = '0;
+      message.instrument = '0;
+      message.side = SIDE_BUY;
+      message.quantity = '0;
+      message.price = '0;
+    end
+    if (message.reason == REASON_FRAMING) begin
+      message.byte_count = BYTE_COUNT_WIDTH'($urandom_range(255, 1));
+      message.sent_beats = $urandom_range(message.beats);
+      if (message.sent_beats == 0) framing_silent++;
+      else framing_partial++;
+    end else begin
+      message.byte_count = BYTE_COUNT_WIDTH'((message.beats - 1) * BEAT_BYTES + keep_bytes);
+      message.sent_beats = message.beats;
+    end
+
+    messages.push_back(message);
+    id = messages.size() - 1;
+    pipeline.push_back(id);
+    if (release_message) released_messages++;
+    else rejected_messages++;
+
+    for (int index = 0; index < message.beats; index++) begin
+      beat.arrival = message.c0 + index;
+      beat.phase = phase_index;
+      beat.sop = index == 0;
+      beat.last = index == message.beats - 1;
+      beat.data = message.data[index];
+      beat.keep = beat.last ? message.last_keep : '1;
+      beat.index = BEAT_INDEX_WIDTH'(index);
+      beat.session = message.session;
+      if (index < message.sent_beats) held_expected.push_back(beat);
+      if (release_message) egress_expected.push_back(beat);
+    end
+
+    in_message = 1'b1;
+    current_id = id;
+    last_c0 = message.c0;
+    last_end = message.c0 + message.beats - 1;
+    phase_started++;
+  endtask
+
+  function automatic bit want_message();
+    if (finished || phase_index >= phases.size()) return 1'b0;
+    if (phase_started >= phases[phase_index].messages) return 1'b0;
+    return $urandom_range(99) >= phases[phase_index].idle_percent;
+  endfunction
+
+  function automatic logic stream_valid(stream_e stream);
+    case (stream)
+      StreamEgress: return m_egress_tvalid;
+      StreamNotice: return m_notice_tvalid;
+      default: return m_audit_tvalid;
+    endcase
+  endfunction
+
+  function automatic logic stream_ready(stream_e stream);
+    ready_mode_e mode;
+    mode = phase_index < phases.size() ? phases[phase_index].ready_mode[stream] : ReadyAlways;
+    case (mode)
+      ReadyRandom: return $urandom_range(99) < phases[phase_index].ready_percent;
+      ReadyLongStall: begin
+        if (cycle == long_stall_at[stream]) long_stall_left[stream] = LongStallCycles;
+        if (long_stall_left[stream] > 0) begin
+          long_stall_left[stream]--;
+          return 1'b0;
+        end
+        if ($urandom_range(999) < 3) long_stall_left[stream] = $urandom_range(450, 150);
+        return 1'b1;
+      end
+      ReadyPosition: begin
+        if (stream_valid(
+                stream
+            ) && position[stream] == stall_target[stream] && stall_left[stream] > 0) begin
+          stall_left[stream]--;
+          stall_hits[stream][stall_target[stream]]++;
+          return 1'b0;
+        end
+        return 1'b1;
+      end
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  task automatic start_phase();
+    phase_started = 0;
+    phase_wait_start = cycle;
+    reset_done_in_phase = 1'b0;
+    for (int stream = 0; stream < StreamCount; stream++) begin
+      stall_target[stream] = 0;
+      stall_left[stream] = phases[phase_index].stall_cycles;
+      long_stall_left[stream] = 0;
+      long_stall_at[stream] = -1;
+      if (phases[phase_index].ready_mode[stream] == ReadyLongStall) begin
+        long_stall_at[stream] = cycle + 1 + phases[phase_index].stall_delay;
+      end
+    end
+    $display("phase %0d: %s", phase_index, phases[phase_index].name);
+  endtask
+
+  task automatic idle_inputs();
+    order_beat.valid = 1'b0;
+    order_beat.sop = 1'b0;
+    order_beat.last = 1'b0;
+    order_beat.data = '0;
+    order_beat.keep = '0;
+    order_beat.index = '0;
+    order_beat.session = '0;
+    frame.start = 1'b0;
+    frame.start_session = '0;
+    frame.start_time = '0;
+    frame.start_bank = 1'b0;
+    frame.done = 1'b0;
+    frame.byte_count = '0;
+    frame.fault = 1'b0;
+    check.valid = 1'b0;
+    check.fail = '0;
+    check.session = '0;
+    check.timestamp = '0;
+    check.matched = 1'b0;
+    check.template_index = '0;
+    check.kind = '0;
+    check.byte_count = '0;
+    check.clordid = '0;
+    check.account = '0;
+    check.instrument = '0;
+    check.side = SIDE_BUY;
+    check.quantity = '0;
+    check.price = '0;
+    check.notional = '0;
+  endtask
+
+  // inputs for the current cycle, driven away from the rising edge
+  task automatic drive_cycle();
+    message_t message;
+    bit spacing_ok;
+    bit ingress_ready;
+    bit want;
+
+    idle_inputs();
+    rst_n = reset_left == 0;
+    if (reset_left > 0) reset_left--;
+    if (!rst_n) begin
+      m_egress_tready = 1'(($urandom));
+      m_notice_tready = 1'(($urandom));
+      m_audit_tready  = 1'(($urandom));
+      return;
+    end
+
+    // beat stream, one cycle after the ingress transfer
+    if (transfer_id >= 0 && transfer_index < messages[transfer_id].sent_beats) begin
+      message = messages[transfer_id];
+      order_beat.valid = 1'b1;
+      order_beat.sop = transfer_index == 0;
+      order_beat.last = transfer_index == message.beats - 1;
+      order_beat.data = message.data[transfer_index];
+      order_beat.keep = transfer_index == message.beats - 1 ? message.last_keep : '1;
+      order_beat.index = BEAT_INDEX_WIDTH'(transfer_index);
+      order_beat.session = message.session;
+    end
+    transfer_id = -1;
+
+    // frame start and check results of messages in flight
+    foreach (pipeline[slot]) begin
+      message = messages[pipeline[slot]];
+      if (message.c0 + 1 == cycle) begin
+        frame.start = 1'b1;
+        frame.start_session = message.session;
+        frame.start_time = message.timestamp;
+      end
+      if (message.c0 + C_COMMIT == cycle) begin
+        check.valid = 1'b1;
+        check.fail = message.fail;
+        check.session = message.session;
+        check.timestamp = message.timestamp;
+        check.matched = message.matched;
+        check.template_index = message.template_index;
+        check.kind = message.kind;
+        check.byte_count = message.byte_count;
+        check.clordid = message.clordid;
+        check.account = message.account;
+        check.instrument = message.instrument;
+        check.side = message.side;
+        check.quantity = message.quantity;
+        check.price = message.price;
+        check.notional = message.notional;
+      end
+    end
+
+    // The ingress takes the credit flags in the cycle they are valid, as the framer does.
+    want = phase_index < phases.size() && phase_started < phases[phase_index].messages;
+    spacing_ok = cycle >= last_c0 + MSG_SPACING && cycle > last_end;
+    ingress_ready = spacing_ok && credit.egress_ok && credit.notice_ok && credit.audit_ok;
+    if (spacing_ok && want) begin
+      if (!credit.egress_ok) blocked_by[StreamEgress]++;
+      if (!credit.notice_ok) blocked_by[StreamNotice]++;
+      if (!credit.audit_ok) blocked_by[StreamAudit]++;
+      if (!ingress_ready) blocked_in_phase[phase_index]++;
+    end
+    if (!in_message && ingress_ready && want && (force_start || want_message())) begin
+      start_message();
+      if (force_start) first_after_reset++;
+      force_start = 1'b0;
+    end
+    if (in_message) begin
+      transfer_id = current_id;
+      transfer_index = int'(cycle - messages[current_id].c0);
+      if (transfer_index == messages[current_id].beats - 1) in_message = 1'b0;
+    end
+
+    m_egress_tready = stream_ready(StreamEgress);
+    m_notice_tready = stream_ready(StreamNotice);
+    m_audit_tready  = stream_ready(StreamAudit);
+  endtask
+
+  // expected content
+  function automatic message_t reported(message_t message);
+    message_t fields;
+    fields = message;
+    if (message.fail[int'(REASON_FRAMING)]) begin
+      fields.matched = 1'b0;
+      fields.template_index = '0;
+      fields.kind = '0;
+      fields.byte_count = '0;
+      fields.clordid = '0;
+      fields.account = '0;
+      fields.instrument = '0;
+      fields.side = SIDE_BUY;
+      fields.quantity = '0;
+      fields.price = '0;
+    end
+    return fields;
+  endfunction
+
+  task automatic expect_records(message_t message);
+    message_t fields;
+    record_beat_t beat;
+    logic [DATA_WIDTH-1:0] first;
+
+    fields = reported(message);
+    beat.session = fields.session;
+    beat.reason = fields.reason;
+
+    if (fields.reason != REASON_NONE) begin
+      first = '0;
+      first[7:0] = fields.reason;
+      first[13:8] = fields.session;
+      first[19:16] = fields.template_index;
+      first[20] = fields.matched;
+      first[23:21] = fields.kind;
+      first[31:24] = fields.byte_count;
+      beat.last = 1'b0;
+      beat.data = first;
+      notice_expected.push_back(beat);
+      beat.data = fields.clordid;
+      notice_expected.push_back(beat);
+      beat.last = 1'b1;
+      beat.data = fields.timestamp;
+      notice_expected.push_back(beat);
+    end
+
+    if (AUDIT_ENABLE) begin
+      first = '0;
+      first[7:0] = fields.reason;
+      first[13:8] = fields.session;
+      first[19:16] = fields.template_index;
+      first[20] = fields.matched;
+      first[23:21] = fields.kind;
+      first[31:24] = fields.byte_count;
+      first[33:32] = AUDIT_ORDER;
+      beat.last = 1'b0;
+      beat.data = first;
+      audit_expected.push_back(beat);
+      beat.data = fields.clordid;
+      audit_expected.push_back(beat);
+      beat.data = '0;
+      beat.data[31:0] = fields.quantity;
+      beat.data[47:32] = fields.instrument;
+      beat.data[63:48] = fields.account;
+      audit_expected.push_back(beat);
+      beat.data = fields.price;
+      audit_expected.push_back(beat);
+      beat.last = 1'b1;
+      beat.data = fields.timestamp;
+      audit_expected.push_back(beat);
+    end
+  endtask
+
+  // checks on the values before the rising edge
+  task automatic check_held();
+    beat_t beat;
+    logic  expect_valid;
+    while (held_expected.size() != 0 && held_expected[0].arrival + HOLD_CYCLES < cycle) begin
+      fail($sformatf("held beat from cycle %0d missing", held_expected[0].arrival));
+      void'(held_expected.pop_front());
+    end
+    expect_valid = held_expected.size() != 0 && held_expected[0].arrival + HOLD_CYCLES == cycle;
+    if (held_beat.valid !== expect_valid) begin
+      fail($sformatf("held valid %b, expected %b", held_beat.valid, expect_valid));
+    end
+    if (!expect_valid) return;
+    beat = held_expected.pop_front();
+    if (held_beat.sop !== beat.sop || held_beat.last !== beat.last || held_beat.data !== beat.data
+        || held_beat.keep !== beat.keep || held_beat.index !== beat.index
+        || held_beat.session !== beat.session) begin
+      fail($sformatf("held beat from cycle %0d has wrong fields", beat.arrival));
+    end
+  endtask
+
+  task automatic check_egress();
+    beat_t beat;
+    int    presented_from;
+    logic  expect_valid;
+    int    waiting;
+
+    expect_valid = 1'b0;
+    if (egress_expected.size() != 0) begin
+      beat = egress_expected[0];
+      presented_from = beat.arrival + HOLD_CYCLES;
+      if (last_departure + 1 > presented_from) presented_from = last_departure + 1;
+      expect_valid = cycle >= presented_from;
+    end
+    if (m_egress_tvalid !== expect_valid) begin
+      fail($sformatf("egress tvalid %b, expected %b", m_egress_tvalid, expect_valid));
+    end else if (expect_valid) begin
+      if (m_egress_tdata !== beat.data || m_egress_tkeep !== beat.keep
+          || m_egress_tlast !== beat.last || m_egress_tuser !== beat.session) begin
+        fail($sformatf(
+             "egress beat from cycle %0d: data %h keep %h last %b user %0d, expected %h %h %b %0d",
+             beat.arrival,
+             m_egress_tdata,
+             m_egress_tkeep,
+             m_egress_tlast,
+             m_egress_tuser,
+             beat.data,
+             beat.keep,
+             beat.last,
+             beat.session
+             ));
+      end
+      if (m_egress_tready === 1'b1) begin
+        void'(egress_expected.pop_front());
+        last_departure = cycle;
+        egress_beats++;
+        if (cycle == beat.arrival + HOLD_CYCLES) exact_beats[beat.phase]++;
+        else delayed_beats[beat.phase]++;
+      end
+    end
+
+    // egress fifo content at the end of this cycle
+    waiting = 0;
+    foreach (egress_expected[slot]) begin
+      if (egress_expected[slot].arrival + HOLD_CYCLES > cycle) break;
+      waiting++;
+    end
+    if (waiting > fifo_peak) fifo_peak = waiting;
+    egress_waiting = waiting;
+    expected_egress_ok = waiting == 0;
+  endtask
+
+  task automatic check_records(input string name, input logic valid, input logic ready,
+                               input logic [DATA_WIDTH-1:0] data, input logic [KEEP_WIDTH-1:0] keep,
+                               input logic last, input logic [SESSION_WIDTH-1:0] user,
+                               input bit has_user, ref record_beat_t expected[$],
+                               output bit record_done, output reason_e record_reason);
+    record_beat_t beat;
+    record_done   = 1'b0;
+    record_reason = REASON_NONE;
+    if (valid !== (expected.size() != 0)) begin
+      fail($sformatf("%s tvalid %b with %0d beats waiting", name, valid, expected.size()));
+      return;
+    end
+    if (!valid) return;
+    beat = expected[0];
+    if (data !== beat.data || keep !== '1 || last !== beat.last
+        || (has_user && user !== beat.session)) begin
+      fail($sformatf(
+           "%s beat: data %h keep %h last %b user %0d, expected %h %b %0d (reason %0d)",
+           name,
+           data,
+           keep,
+           last,
+           user,
+           beat.data,
+           beat.last,
+           beat.session,
+           beat.reason
+           ));
+    end
+    if (ready === 1'b1) begin
+      void'(expected.pop_front());
+      record_done   = beat.last;
+      record_reason = beat.reason;
+    end
+  endtask
+
+  task automatic check_verdict(output bit verdict_due, output bit reject_due);
+    message_t message;
+    message_t fields;
+    int id;
+
+    id = -1;
+    foreach (pipeline[slot]) begin
+      if (messages[pipeline[slot]].c0 + C_VERDICT == cycle) id = pipeline[slot];
+    end
+    verdict_due = id >= 0;
+    reject_due  = 1'b0;
+    if (verdict.valid !== verdict_due) begin
+      fail($sformatf("verdict valid %b, expected %b", verdict.valid, verdict_due));
+    end
+    if (!verdict_due) return;
+
+    message = messages[id];
+    fields = reported(message);
+    reject_due = fields.reason != REASON_NONE;
+    if (verdict.reason !== fields.reason || verdict.release_message !== !reject_due
+        || verdict.session !== fields.session || verdict.timestamp !== fields.timestamp
+        || verdict.matched !== fields.matched || verdict.template_index !== fields.template_index
+        || verdict.kind !== fields.kind || verdict.byte_count !== fields.byte_count
+        || verdict.clordid !== fields.clordid || verdict.account !== fields.account
+        || verdict.instrument !== fields.instrument || verdict.side !== fields.side
+        || verdict.quantity !== fields.quantity || verdict.price !== fields.price) begin
+      fail($sformatf(
+           "verdict of message at c0 %0d: reason %0d release %b, expected reason %0d",
+           message.c0,
+           verdict.reason,
+           verdict.release_message,
+           fields.reason
+           ));
+    end
+    expect_records(message);
+  endtask
+
+  task automatic clear_for_reset();
+    if (cycle == 0 || rst_n_previous) begin
+      lost_in_reset += egress_expected.size() + notice_expected.size() + audit_expected.size()
+          + pipeline.size();
+      if (cycle != 0) resets++;
+    end
+    pipeline.delete();
+    held_expected.delete();
+    egress_expected.delete();
+    notice_expected.delete();
+    audit_expected.delete();
+    in_message = 1'b0;
+    transfer_id = -1;
+    last_c0 = -MSG_SPACING;
+    last_end = -1;
+    force_start = 1'b1;
+    egress_waiting = 0;
+    last_departure = -1;
+    expected_egress_ok = 1'b1;
+    expected_notice_ok = 1'b1;
+    expected_audit_ok = 1'b1;
+    notice_records = 0;
+    audit_records = 0;
+    in_flight = 0;
+    for (int stream = 0; stream < StreamCount; stream++) position[stream] = 0;
+  endtask
+
+  task automatic sample_cycle();
+    bit verdict_due;
+    bit reject_due;
+    bit notice_done;
+    bit audit_done;
+    reason_e notice_reason;
+    reason_e audit_reason;
+
+    if (!rst_n) begin
+      if (m_egress_tvalid !== 1'b0 || m_notice_tvalid !== 1'b0 || m_audit_tvalid !== 1'b0) begin
+        fail("stream valid during reset");
+      end
+      clear_for_reset();
+      rst_n_previous = 1'b0;
+      return;
+    end
+    rst_n_previous = 1'b1;
+
+    // credits, registered from the previous cycle
+    if (credit.egress_ok !== expected_egress_ok) begin
+      fail($sformatf("egress_ok %b, expected %b", credit.egress_ok, expected_egress_ok));
+    end
+    if (credit.notice_ok !== expected_notice_ok) begin
+      fail($sformatf("notice_ok %b, expected %b", credit.notice_ok, expected_notice_ok));
+    end
+    if (credit.audit_ok !== expected_audit_ok) begin
+      fail($sformatf("audit_ok %b, expected %b", credit.audit_ok, expected_audit_ok));
+    end
+
+    check_held();
+    check_egress();
+    check_records("notice", m_notice_tvalid, m_notice_tready, m_notice_tdata, m_notice_tkeep,
+                  m_notice_tlast, m_notice_tuser, 1'b1, notice_expected, notice_done,
+                  notice_reason);
+    if (notice_done) begin
+      notices_received++;
+      reasons_seen[int'(notice_reason)]++;
+    end
+    if (AUDIT_ENABLE) begin
+      check_records("audit", m_audit_tvalid, m_audit_tready, m_audit_tdata, m_audit_tkeep,
+                    m_audit_tlast, '0, 1'b0, audit_expected, audit_done, audit_reason);
+      if (audit_done) begin
+        audits_received++;
+        audit_reasons_seen[int'(audit_reason)]++;
+      end
+    end else begin
+      audit_done = 1'b0;
+      if (m_audit_tvalid !== 1'b0 || m_audit_tdata !== '0 || m_audit_tkeep !== '0
+          || m_audit_tlast !== 1'b0) begin
+        fail("audit stream not idle without the audit stream");
+      end
+    end
+    check_verdict(verdict_due, reject_due);
+
+    // record occupancy and messages between frame.start and verdict
+    expected_notice_ok = RecordDepth - notice_records > in_flight;
+    expected_audit_ok  = !AUDIT_ENABLE || RecordDepth - audit_records > in_flight;
+    notice_records += int'(reject_due) - int'(notice_done);
+    audit_records += int'(verdict_due && AUDIT_ENABLE) - int'(audit_done);
+    in_flight += int'(frame.start) - int'(verdict_due);
+
+    // stall positions
+    if (m_egress_tvalid && m_egress_tready) begin
+      position[StreamEgress] = m_egress_tlast ? 0 : position[StreamEgress] + 1;
+    end
+    if (m_notice_tvalid && m_notice_tready) begin
+      position[StreamNotice] = m_notice_tlast ? 0 : position[StreamNotice] + 1;
+    end
+    if (m_audit_tvalid && m_audit_tready) begin
+      position[StreamAudit] = m_audit_tlast ? 0 : position[StreamAudit] + 1;
+    end
+    for (int stream = 0; stream < StreamCount; stream++) begin
+      if (stream_valid(
+              stream_e'(stream)
+          ) && position[stream] == 0 && stall_left[stream] == 0 && phase_index < phases.size() &&
+              phases[phase_index].ready_mode[stream] == ReadyPosition) begin
+        stall_target[stream] = (stall_target[stream] + 1) % stream_positions(stream_e'(stream));
+        stall_left[stream]   = phases[phase_index].stall_cycles;
+      end
+    end
+
+    // retire verdicts
+    while (pipeline.size() != 0 && messages[pipeline[0]].c0 + C_VERDICT <= cycle) begin
+      void'(pipeline.pop_front());
+    end
+  endtask
+
+  function automatic bit drained();
+    return pipeline.size() == 0 && held_expected.size() == 0 && egress_expected.size() == 0
+        && notice_expected.size() == 0 && audit_expected.size() == 0 && !in_message;
+  endfunction
+
+  // phase sequencing and resets, decided after the checks of a cycle
+  task automatic advance_plan();
+    phase_t phase;
+    if (phase_index >= phases.size()) return;
+    phase = phases[phase_index];
+
+    if (phase.reset_after >= 0 && !reset_done_in_phase && phase_started >= phase.reset_after
+        && reset_left == 0) begin
+      if (egress_waiting > 8 || notice_records > 1
+          || cycle - phase_wait_start > ResetWaitLimit) begin
+        reset_left = ResetCycles;
+        reset_done_in_phase = 1'b1;
+      end
+    end
+
+    if (phase_started < phase.messages || in_message) begin
+      phase_wait_start = cycle;
+      return;
+    end
+    if (phase.drain_after && !drained()) begin
+      if (cycle - phase_wait_start > DrainLimit) begin
+        fail($sformatf("phase %s did not drain", phase.name));
+        finished = 1'b1;
+      end
+      return;
+    end
+    phase_index++;
+    if (phase_index < phases.size()) start_phase();
+  endtask
+
+  task automatic report();
+    int unsigned missing;
+
+    $display("messages: %0d released, %0d rejected (%0d framing faults without a first beat)",
+             released_messages, rejected_messages, framing_silent);
+    $display("egress: %0d beats, fifo peak %0d beats, blocked ingress %0d cycles", egress_beats,
+             fifo_peak, blocked_by[StreamEgress]);
+    $display("notice: %0d notices, blocked ingress %0d cycles", notices_received,
+             blocked_by[StreamNotice]);
+    $display("audit: %0d records, blocked ingress %0d cycles", audits_received,
+             blocked_by[StreamAudit]);
+    $display("resets in traffic: %0d, expectations dropped %0d, first-cycle starts %0d", resets,
+             lost_in_reset, first_after_reset);
+    foreach (phases[index]) begin
+      $display("phase %0d %s: %0d beats at 32 cycles, %0d later, %0d cycles blocked", index,
+               phases[index].name, exact_beats[index], delayed_beats[index],
+               blocked_in_phase[index]);
+    end
+
+    // the run must have reached every case it was built for
+    foreach (phases[index]) begin
+      if (phases[index].exact_latency) begin
+        if (exact_beats[index] == 0 || delayed_beats[index] != 0 || blocked_in_phase[index] != 0)
+        begin
+          fail(
+              $sformatf(
+              "phase %s: released beats not all at 32 cycles or ingress blocked", phases[index].name
+              ));
+        end
+      end
+    end
+    if (!drained()) fail("expected output still waiting at the end");
+    if (fifo_peak < MinimumFifoPeak) fail("egress fifo never filled");
+    if (blocked_by[StreamEgress] == 0 || blocked_by[StreamNotice] == 0
+        || (AUDIT_ENABLE && blocked_by[StreamAudit] == 0)) begin
+      fail("a stalled stream never held back the ingress");
+    end
+    if (resets != 2 || lost_in_reset == 0 || first_after_reset != resets + 1) begin
+      fail("resets in traffic or the first message after them not exercised");
+    end
+    if (framing_silent == 0 || framing_partial == 0) fail("framing faults not exercised");
+    missing = 0;
+    for (int beat = 0; beat < MAX_MSG_BEATS; beat++) begin
+      if (stall_hits[StreamEgress][beat] == 0) missing++;
+    end
+    for (int beat = 0; beat < NOTICE_BEATS; beat++) begin
+      if (stall_hits[StreamNotice][beat] == 0) missing++;
+    end
+    if (AUDIT_ENABLE) begin
+      for (int beat = 0; beat < AUDIT_BEATS; beat++) begin
+        if (stall_hits[StreamAudit][beat] == 0) missing++;
+      end
+    end
+    if (missing != 0) fail($sformatf("%0d beat positions never stalled", missing));
+    for (int reason = 1; reason < NUM_REASONS; reason++) begin
+      if (reasons_seen[reason] == 0) fail($sformatf("no notice with reason %0d", reason));
+    end
+    for (int reason = 0; reason < NUM_REASONS; reason++) begin
+      if (AUDIT_ENABLE && audit_reasons_seen[reason] == 0) begin
+        fail($sformatf("no audit record with reason %0d", reason));
+      end
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int quiet;
+
+    seed = DefaultSeed;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("egress: seed %0d, audit %0d", seed, AUDIT_ENABLE);
+
+    build_plan();
+    cycle = 0;
+    failures = 0;
+    finished = 1'b0;
+    phase_index = 0;
+    reset_left = 8;
+    rst_n_previous = 1'b0;
+    clear_for_reset();
+    idle_inputs();
+    rst_n = 1'b0;
+    m_egress_tready = 1'b0;
+    m_notice_tready = 1'b0;
+    m_audit_tready = 1'b0;
+    start_phase();
+
+    quiet = 0;
+    while (!finished) begin
+      @(posedge clk);
+      sample_cycle();
+      advance_plan();
+      cycle++;
+      if (phase_index >= phases.size()) begin
+        if (!drained()) fail("output waiting after the last phase");
+        quiet++;
+        if (quiet > QuietCycles) finished = 1'b1;
+      end
+      if (cycle > CycleLimit) begin
+        fail("time-out");
+        finished = 1'b1;
+      end
+      if (failures > FailPrintLimit) finished = 1'b1;
+      @(negedge clk);
+      drive_cycle();
+    end
+
+    report();
+    if (failures == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("%0d errors", failures);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+endmodule

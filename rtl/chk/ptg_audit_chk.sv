@@ -1,0 +1,116 @@
+module ptg_audit_chk
+  import ptg_pkg::*;
+#(
+    parameter bit ENABLE = 1'b1,
+    parameter int DEPTH  = 8
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  frame_start,
+    input logic                  verdict_valid,
+    input logic                  m_tvalid,
+    input logic                  m_tready,
+    input logic [DATA_WIDTH-1:0] m_tdata,
+    input logic [KEEP_WIDTH-1:0] m_tkeep,
+    input logic                  m_tlast,
+    input logic                  audit_ok
+);
+
+  // occupancy seen from the ports
+  int   records;
+  int   in_flight;
+  int   beat;
+  logic handshake;
+
+  assign handshake = m_tvalid && m_tready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      records <= 0;
+      in_flight <= 0;
+      beat <= 0;
+    end else begin
+      records   <= records + int'(verdict_valid) - int'(handshake && m_tlast);
+      in_flight <= in_flight + int'(frame_start) - int'(verdict_valid);
+      if (handshake) begin
+        beat <= m_tlast ? 0 : beat + 1;
+      end
+    end
+  end
+
+  // stream handshake
+  valid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_tvalid);
+
+  valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({m_tvalid, m_tready}));
+
+  payload_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> !$isunknown(
+      {m_tdata, m_tkeep, m_tlast}
+  ));
+
+  valid_held_until_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid && !m_tready |=> m_tvalid);
+
+  payload_stable_until_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid && !m_tready |=> $stable(
+      {m_tdata, m_tkeep, m_tlast}
+  ));
+
+  if (ENABLE) begin : g_audit
+    // record format
+    keep_full :
+    assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> m_tkeep == '1);
+
+    last_on_final_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_tvalid |-> m_tlast == (beat == AUDIT_BEATS - 1));
+
+    reserved_bits_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_tvalid && beat == 0 |-> m_tdata[63:34] == '0 && m_tdata[15:14] == '0);
+
+    // records and credit
+    record_has_verdict :
+    assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> records > 0);
+
+    verdict_has_start :
+    assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> in_flight > 0);
+
+    records_cover_pipeline :
+    assert property (@(posedge clk) disable iff (!rst_n) records + in_flight <= DEPTH);
+
+    credit_follows_occupancy :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> audit_ok == ($past(
+        DEPTH - records
+    ) > $past(
+        in_flight
+    )));
+  end else begin : g_no_audit
+    stream_idle :
+    assert property (@(posedge clk) !m_tvalid && !m_tlast && m_tdata == '0 && m_tkeep == '0);
+
+    credit_always_given :
+    assert property (@(posedge clk) audit_ok);
+  end
+
+endmodule
+
+bind ptg_audit ptg_audit_chk #(
+    .ENABLE(ENABLE),
+    .DEPTH (RECORD_DEPTH)
+) u_ptg_audit_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .frame_start  (frame.start),
+    .verdict_valid(verdict.valid),
+    .m_tvalid     (m_tvalid),
+    .m_tready     (m_tready),
+    .m_tdata      (m_tdata),
+    .m_tkeep      (m_tkeep),
+    .m_tlast      (m_tlast),
+    .audit_ok     (credit.audit_ok)
+);

@@ -1,0 +1,178 @@
+module ptg_audit
+  import ptg_pkg::*;
+#(
+    parameter bit ENABLE = 1'b1
+) (
+    // Without the audit stream the clock, reset and ready have no load, so they are waived.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    ptg_frame_if.sink   frame,
+    ptg_verdict_if.sink verdict,
+    ptg_credit_if.audit credit,
+
+    output logic                  m_tvalid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                  m_tready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [DATA_WIDTH-1:0] m_tdata,
+    output logic [KEEP_WIDTH-1:0] m_tkeep,
+    output logic                  m_tlast
+);
+
+  localparam int RECORD_DEPTH = 8;
+  localparam int COUNT_WIDTH = $clog2(RECORD_DEPTH) + 1;
+  localparam logic [COUNT_WIDTH-1:0] RECORD_SLOTS = COUNT_WIDTH'(unsigned'(RECORD_DEPTH));
+  localparam int BEAT_WIDTH = $clog2(AUDIT_BEATS);
+
+  if (ENABLE) begin : g_audit
+    typedef enum logic [BEAT_WIDTH-1:0] {
+      AUDIT_HEADER,
+      AUDIT_CLORDID,
+      AUDIT_SIZE,
+      AUDIT_PRICE,
+      AUDIT_TIME
+    } audit_beat_e;
+
+    typedef struct packed {
+      logic [TIME_WIDTH-1:0]           timestamp;
+      logic signed [PRICE_WIDTH-1:0]   price;
+      logic [ACCOUNT_ID_WIDTH-1:0]     account;
+      logic [INSTRUMENT_ID_WIDTH-1:0]  instrument;
+      logic [QUANTITY_WIDTH-1:0]       quantity;
+      logic [CLORDID_WIDTH-1:0]        clordid;
+      logic [BYTE_COUNT_WIDTH-1:0]     byte_count;
+      logic [2:0]                      kind;
+      logic                            matched;
+      logic [TEMPLATE_INDEX_WIDTH-1:0] template_index;
+      logic [SESSION_WIDTH-1:0]        session;
+      reason_e                         reason;
+    } audit_record_t;
+
+    audit_record_t                   verdict_record;
+    audit_record_t                   head;
+    logic                            record_push;
+    logic                            record_pop;
+    logic                            record_empty;
+    logic          [COUNT_WIDTH-1:0] record_count;
+    logic          [COUNT_WIDTH-1:0] in_flight;
+    audit_beat_e                     beat;
+    audit_beat_e                     beat_next;
+    logic                            handshake;
+
+    // record fifo
+    assign verdict_record = '{
+            timestamp: verdict.timestamp,
+            price: verdict.price,
+            account: verdict.account,
+            instrument: verdict.instrument,
+            quantity: verdict.quantity,
+            clordid: verdict.clordid,
+            byte_count: verdict.byte_count,
+            kind: verdict.kind,
+            matched: verdict.matched,
+            template_index: verdict.template_index,
+            session: verdict.session,
+            reason: verdict.reason
+        };
+
+    assign record_push = verdict.valid;
+    assign record_pop = handshake && m_tlast;
+
+    ptg_fifo #(
+        .WIDTH($bits(audit_record_t)),
+        .DEPTH(RECORD_DEPTH)
+    ) u_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (record_push),
+        .push_data(verdict_record),
+        // The ingress credit keeps the fifo from filling, and its checker flags a push when full.
+        /* verilator lint_off PINCONNECTEMPTY */
+        .full     (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .pop      (record_pop),
+        .pop_data (head),
+        .empty    (record_empty),
+        .count    (record_count)
+    );
+
+    // record beats
+    assign handshake = m_tvalid && m_tready;
+
+    always_comb begin
+      case (beat)
+        AUDIT_HEADER: beat_next = AUDIT_CLORDID;
+        AUDIT_CLORDID: beat_next = AUDIT_SIZE;
+        AUDIT_SIZE: beat_next = AUDIT_PRICE;
+        AUDIT_PRICE: beat_next = AUDIT_TIME;
+        AUDIT_TIME: beat_next = AUDIT_HEADER;
+        default: beat_next = AUDIT_HEADER;
+      endcase
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        beat <= AUDIT_HEADER;
+      end else if (handshake) begin
+        beat <= beat_next;
+      end
+    end
+
+    assign m_tvalid = rst_n && !record_empty;
+    assign m_tkeep  = '1;
+    assign m_tlast  = beat == AUDIT_TIME;
+
+    always_comb begin
+      case (beat)
+        AUDIT_HEADER: begin
+          m_tdata = {
+            30'd0,
+            AUDIT_ORDER,
+            head.byte_count,
+            head.kind,
+            head.matched,
+            head.template_index,
+            2'd0,
+            head.session,
+            head.reason
+          };
+        end
+        AUDIT_CLORDID: m_tdata = head.clordid;
+        AUDIT_SIZE: m_tdata = {head.account, head.instrument, head.quantity};
+        AUDIT_PRICE: m_tdata = $unsigned(head.price);
+        AUDIT_TIME: m_tdata = head.timestamp;
+        default: m_tdata = '0;
+      endcase
+    end
+
+    // messages between frame.start and their verdict
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        in_flight <= '0;
+      end else if (frame.start && !verdict.valid) begin
+        in_flight <= in_flight + 1'b1;
+      end else if (verdict.valid && !frame.start) begin
+        in_flight <= in_flight - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        credit.audit_ok <= 1'b1;
+      end else begin
+        credit.audit_ok <= RECORD_SLOTS - record_count > in_flight;
+      end
+    end
+
+  end else begin : g_no_audit
+    assign m_tvalid = 1'b0;
+    assign m_tdata = '0;
+    assign m_tkeep = '0;
+    assign m_tlast = 1'b0;
+    assign credit.audit_ok = 1'b1;
+  end
+
+endmodule
