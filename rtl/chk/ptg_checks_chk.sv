@@ -1,0 +1,85 @@
+module ptg_checks_chk
+  import ptg_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input logic           key_valid,
+    input logic           config_valid,
+    input logic           price_valid,
+    input logic           frame_done,
+    input logic           notional_valid,
+    input logic           collar_valid,
+    input logic           check_valid,
+    input reason_vector_t fail,
+    input logic           parity_event
+);
+
+  localparam int ConfigDelay = C_CONFIG - C_KEYS;
+  localparam int PriceDelay = C_PRICE - C_KEYS;
+  localparam int DoneDelay = C_STATIC - C_KEYS;
+  localparam int CheckDelay = C_COMMIT - C_KEYS;
+
+  // rst_n and key_valid at the last few edges
+  logic [CheckDelay-1:0] reset_history;
+  logic [CheckDelay-1:0] key_history;
+
+  always_ff @(posedge clk) begin
+    reset_history <= {reset_history[CheckDelay-2:0], rst_n};
+    key_history   <= {key_history[CheckDelay-2:0], key_valid};
+  end
+
+  // check timing
+  check_follows_key :
+  assert property (@(posedge clk) disable iff (!rst_n) key_valid |-> ##CheckDelay check_valid);
+
+  check_has_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_valid |-> &reset_history && key_history[CheckDelay-1]);
+
+  // input strobes line up with the keys
+  config_follows_key :
+  assert property (@(posedge clk) disable iff (!rst_n) key_valid |-> ##ConfigDelay config_valid);
+
+  price_follows_key :
+  assert property (@(posedge clk) disable iff (!rst_n) key_valid |-> ##PriceDelay price_valid);
+
+  done_follows_key :
+  assert property (@(posedge clk) disable iff (!rst_n) key_valid |-> ##DoneDelay frame_done);
+
+  done_has_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_done |-> &reset_history[DoneDelay-1:0] && key_history[DoneDelay-1]);
+
+  // both products finish in c24
+  products_together :
+  assert property (@(posedge clk) disable iff (!rst_n) notional_valid == collar_valid);
+
+  // fail vector holds only stateless codes
+  fail_known :
+  assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> !$isunknown(fail));
+
+  fail_codes_stateless :
+  assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> !fail[int'(REASON_NONE)]
+      && !fail[int'(REASON_KILLED)] && fail[REASON_VECTOR_WIDTH-1:int'(REASON_DUPLICATE)] == '0);
+
+  parity_event_with_check :
+  assert property (@(posedge clk) disable iff (!rst_n) parity_event |-> check_valid);
+
+  parity_event_with_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) parity_event |-> fail[int'(REASON_PARITY)]);
+
+endmodule
+
+bind ptg_checks ptg_checks_chk u_ptg_checks_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .key_valid     (record.key_valid),
+    .config_valid  (config_in.valid),
+    .price_valid   (record.price_valid),
+    .frame_done    (frame.done),
+    .notional_valid(notional_valid),
+    .collar_valid  (collar_valid),
+    .check_valid   (check.valid),
+    .fail          (check.fail),
+    .parity_event  (parity.event_valid)
+);

@@ -1,0 +1,94 @@
+module ptg_lookup_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       key_valid,
+    input logic       config_valid,
+    input logic       order_read,
+    input logic       ports_ready,
+    input logic       ref_valid,
+    input logic       ref_ready,
+    input logic       host_reference,
+    input logic       request,
+    input logic       ack,
+    input logic [2:0] instrument_claim,
+    input logic [2:0] account_claim,
+    input logic [3:0] reference_claim
+);
+
+  localparam int ConfigDelay = ptg_pkg::C_CONFIG - ptg_pkg::C_KEYS;
+  localparam int AccessLimit = 64;
+
+  // rst_n at the last few edges
+  logic [ConfigDelay-1:0] reset_history;
+
+  always_ff @(posedge clk) reset_history <= {reset_history[ConfigDelay-2:0], rst_n};
+
+  // config timing
+  config_follows_key :
+  assert property (@(posedge clk) disable iff (!rst_n) key_valid |-> ##ConfigDelay config_valid);
+
+  property config_has_key_p;
+    @(posedge clk) disable iff (!rst_n) config_valid |-> &reset_history && $past(
+        key_valid, ConfigDelay
+    );
+  endproperty
+
+  config_has_key :
+  assert property (config_has_key_p);
+
+  order_read_has_key :
+  assert property (@(posedge clk) disable iff (!rst_n) order_read |-> reset_history[0] && $past(
+      key_valid
+  ));
+
+  // reference-price port
+  ref_ready_low_on_order_read :
+  assert property (@(posedge clk) disable iff (!rst_n) order_read |-> !ref_ready);
+
+  ref_ready_low_on_host :
+  assert property (@(posedge clk) disable iff (!rst_n) host_reference |-> !ref_ready);
+
+  ref_ready_low_until_ports_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !ports_ready |=> !ref_ready);
+
+  ref_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !ref_ready);
+
+  ref_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({ref_valid, ref_ready}));
+
+  // one user per RAM per cycle
+  instrument_port_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(instrument_claim));
+
+  account_port_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(account_claim));
+
+  reference_port_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(reference_claim));
+
+  // host access handshake
+  ack_while_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) ack |-> request);
+
+  access_completes :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(request) |-> ##[1:AccessLimit] ack);
+
+endmodule
+
+bind ptg_lookup ptg_lookup_chk u_ptg_lookup_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .key_valid       (record.key_valid),
+    .config_valid    (config_out.valid),
+    .order_read      (order_read),
+    .ports_ready     (status.ports_ready),
+    .ref_valid       (s_ref_valid),
+    .ref_ready       (s_ref_ready),
+    .host_reference  (reference_claim[2]),
+    .request         (table_access.request),
+    .ack             (table_access.ack),
+    .instrument_claim(instrument_claim),
+    .account_claim   (account_claim),
+    .reference_claim (reference_claim)
+);

@@ -1,0 +1,437 @@
+module ptg_lookup
+  import ptg_pkg::*;
+#(
+    parameter int NUM_ACCOUNTS    = DEFAULT_ACCOUNTS,
+    parameter int NUM_INSTRUMENTS = DEFAULT_INSTRUMENTS
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+           ptg_record_if.sink                             record,
+           ptg_config_if.source                           config_out,
+    input  logic                                          s_ref_valid,
+    output logic                                          s_ref_ready,
+    input  logic                [INSTRUMENT_ID_WIDTH-1:0] s_ref_instrument,
+    input  logic                [        PRICE_WIDTH-1:0] s_ref_price,
+           ptg_status_if.unit                             status,
+           ptg_ctrl_if.unit                               ctrl,
+           ptg_table_if.owner                             table_access
+);
+
+  localparam int AccountIndexWidth = $clog2(NUM_ACCOUNTS);
+  localparam int InstrumentIndexWidth = $clog2(NUM_INSTRUMENTS);
+  localparam int InstrumentDepth = 2 * NUM_INSTRUMENTS;
+  localparam int AccountDepth = 2 * NUM_ACCOUNTS;
+  localparam int ReferenceDepth = NUM_INSTRUMENTS;
+  localparam int InstrumentAddressWidth = InstrumentIndexWidth + 1;
+  localparam int AccountAddressWidth = AccountIndexWidth + 1;
+  localparam int ReferenceAddressWidth = InstrumentIndexWidth;
+  localparam int HostAddressWidth = InstrumentAddressWidth > AccountAddressWidth
+      ? InstrumentAddressWidth : AccountAddressWidth;
+  localparam int InstrumentWordWidth = INSTRUMENT_CONFIG_WIDTH + 1;
+  localparam int AccountWordWidth = ACCOUNT_CONFIG_WIDTH + 1;
+  localparam int ReferenceWordWidth = REFERENCE_PRICE_WIDTH + 1;
+  localparam int HostWordWidth = AccountWordWidth;
+  localparam int SweepDepth = InstrumentDepth > AccountDepth ? InstrumentDepth : AccountDepth;
+  localparam int SweepWidth = $clog2(SweepDepth);
+  localparam logic [SweepWidth:0] InstrumentSweepEnd = (SweepWidth + 1)'(InstrumentDepth);
+  localparam logic [SweepWidth:0] AccountSweepEnd = (SweepWidth + 1)'(AccountDepth);
+  localparam logic [SweepWidth:0] ReferenceSweepEnd = (SweepWidth + 1)'(ReferenceDepth);
+  localparam logic [SweepWidth-1:0] SweepLast = SweepWidth'(SweepDepth - 1);
+
+  if (NUM_ACCOUNTS < 2 || NUM_ACCOUNTS > 2 ** ACCOUNT_ID_WIDTH
+      || NUM_ACCOUNTS != 2 ** AccountIndexWidth) begin : g_bad_accounts
+    $error("NUM_ACCOUNTS must be a power of two from 2 to 2^ACCOUNT_ID_WIDTH");
+  end
+
+  if (NUM_INSTRUMENTS < 2 || NUM_INSTRUMENTS > 2 ** INSTRUMENT_ID_WIDTH
+      || NUM_INSTRUMENTS != 2 ** InstrumentIndexWidth) begin : g_bad_instruments
+    $error("NUM_INSTRUMENTS must be a power of two from 2 to 2^INSTRUMENT_ID_WIDTH");
+  end
+
+  // init sweep
+  logic                  sweep_active;
+  logic [SweepWidth-1:0] sweep_address;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_active   <= 1'b0;
+      sweep_address  <= '0;
+      ctrl.init_done <= 1'b0;
+    end else if (ctrl.init_start) begin
+      sweep_active   <= 1'b1;
+      sweep_address  <= '0;
+      ctrl.init_done <= 1'b0;
+    end else if (sweep_active) begin
+      sweep_address <= sweep_address + 1'b1;
+      if (sweep_address == SweepLast) begin
+        sweep_active   <= 1'b0;
+        ctrl.init_done <= 1'b1;
+      end
+    end
+  end
+
+  // order reads, issued in c15
+  logic                              order_read_next;
+  logic                              order_read;
+  logic [InstrumentAddressWidth-1:0] order_instrument_address;
+  logic [   AccountAddressWidth-1:0] order_account_address;
+  logic [ ReferenceAddressWidth-1:0] order_reference_address;
+
+  assign order_read_next = record.key_valid && record.matched
+      && (record.kind == 3'(ORDER_NEW) || record.kind == 3'(ORDER_REPLACE));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_read <= 1'b0;
+    end else begin
+      order_read <= order_read_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_read_next) begin
+      order_instrument_address <= {record.bank, record.instrument[InstrumentIndexWidth-1:0]};
+      order_account_address <= {record.bank, record.account[AccountIndexWidth-1:0]};
+      order_reference_address <= record.instrument[InstrumentIndexWidth-1:0];
+    end
+  end
+
+  // host access, one RAM cycle in a cycle without an order read
+  logic                          host_start;
+  logic                          host_busy;
+  logic                          host_go;
+  logic   [                 1:0] host_stage;
+  logic                          host_write;
+  table_e                        host_table;
+  logic   [HostAddressWidth-1:0] host_address;
+  logic   [   HostWordWidth-1:0] host_word;
+  logic   [   HostWordWidth-1:0] host_word_next;
+  logic   [HostAddressWidth-1:0] host_address_next;
+
+  assign host_start = table_access.request && !host_busy && !order_read_next && !sweep_active
+      && !ctrl.init_start;
+
+  // The word is formed a cycle ahead so that the RAM input comes straight from a register.
+  instrument_config_t instrument_host_entry;
+  account_config_t    account_host_entry;
+  reference_price_t   reference_host_entry;
+
+  assign instrument_host_entry = table_access.write_data[INSTRUMENT_CONFIG_WIDTH-1:0];
+  assign account_host_entry = table_access.write_data[ACCOUNT_CONFIG_WIDTH-1:0];
+  assign reference_host_entry = table_access.write_data[REFERENCE_PRICE_WIDTH-1:0];
+
+  always_comb begin
+    host_word_next = '0;
+    host_address_next = '0;
+    if (table_access.table_id == TABLE_INSTRUMENT_CONFIG) begin
+      host_word_next[InstrumentWordWidth-1:0] = {
+        (^instrument_host_entry) ^ table_access.inject, instrument_host_entry
+      };
+      host_address_next[InstrumentAddressWidth-1:0] = {
+        table_access.bank, table_access.index[InstrumentIndexWidth-1:0]
+      };
+    end else if (table_access.table_id == TABLE_ACCOUNT_CONFIG) begin
+      host_word_next[AccountWordWidth-1:0] = {
+        (^account_host_entry) ^ table_access.inject, account_host_entry
+      };
+      host_address_next[AccountAddressWidth-1:0] = {
+        table_access.bank, table_access.index[AccountIndexWidth-1:0]
+      };
+    end else if (table_access.table_id == TABLE_REFERENCE_PRICE) begin
+      host_word_next[ReferenceWordWidth-1:0] = {
+        (^reference_host_entry) ^ table_access.inject, reference_host_entry
+      };
+      host_address_next[ReferenceAddressWidth-1:0] = table_access.index[InstrumentIndexWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_busy <= 1'b0;
+      host_go <= 1'b0;
+      host_stage <= '0;
+    end else begin
+      host_go <= host_start;
+      host_stage <= {host_stage[0], host_go};
+      if (host_start) begin
+        host_busy <= 1'b1;
+      end else if (table_access.ack) begin
+        host_busy <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_start) begin
+      host_write <= table_access.write;
+      host_table <= table_access.table_id;
+      host_address <= host_address_next;
+      host_word <= host_word_next;
+    end
+  end
+
+  // reference-price stream, ready decided a cycle ahead
+  logic ref_ready_next;
+  logic ref_write;
+
+  assign ref_ready_next = status.ports_ready && !sweep_active && !ctrl.init_start
+      && !order_read_next && !(host_start && table_access.table_id == TABLE_REFERENCE_PRICE);
+
+  // An update for an instrument beyond the table is taken and dropped rather than aliased.
+  assign ref_write = s_ref_valid && s_ref_ready && int'(s_ref_instrument) < NUM_INSTRUMENTS;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s_ref_ready <= 1'b0;
+    end else begin
+      s_ref_ready <= ref_ready_next;
+    end
+  end
+
+  reference_price_t ref_entry;
+
+  assign ref_entry.valid = 1'b1;
+  assign ref_entry.price = $signed(s_ref_price);
+
+  // RAM claims in priority order: sweep, order, host, stream
+  logic [2:0] instrument_claim;
+  logic [2:0] account_claim;
+  logic [3:0] reference_claim;
+
+  assign instrument_claim = {
+    host_go && host_table == TABLE_INSTRUMENT_CONFIG, order_read, sweep_active
+  };
+  assign account_claim = {host_go && host_table == TABLE_ACCOUNT_CONFIG, order_read, sweep_active};
+  assign reference_claim = {
+    ref_write, host_go && host_table == TABLE_REFERENCE_PRICE, order_read, sweep_active
+  };
+
+  // instrument config RAM
+  logic                              instrument_en;
+  logic                              instrument_we;
+  logic [InstrumentAddressWidth-1:0] instrument_addr;
+  logic [   InstrumentWordWidth-1:0] instrument_wdata;
+  logic [   InstrumentWordWidth-1:0] instrument_rdata;
+
+  always_comb begin
+    instrument_en = 1'b0;
+    instrument_we = 1'b0;
+    instrument_addr = order_instrument_address;
+    instrument_wdata = '0;
+    if (instrument_claim[0]) begin
+      instrument_en   = {1'b0, sweep_address} < InstrumentSweepEnd;
+      instrument_we   = 1'b1;
+      instrument_addr = sweep_address[InstrumentAddressWidth-1:0];
+    end else if (instrument_claim[1]) begin
+      instrument_en = 1'b1;
+    end else if (instrument_claim[2]) begin
+      instrument_en = 1'b1;
+      instrument_we = host_write;
+      instrument_addr = host_address[InstrumentAddressWidth-1:0];
+      instrument_wdata = host_word[InstrumentWordWidth-1:0];
+    end
+  end
+
+  ptg_ram_sp #(
+      .DEPTH(InstrumentDepth),
+      .WIDTH(InstrumentWordWidth)
+  ) u_instrument_ram (
+      .clk  (clk),
+      .en   (instrument_en),
+      .we   (instrument_we),
+      .addr (instrument_addr),
+      .wdata(instrument_wdata),
+      .rdata(instrument_rdata)
+  );
+
+  // account config RAM
+  logic                           account_en;
+  logic                           account_we;
+  logic [AccountAddressWidth-1:0] account_addr;
+  logic [   AccountWordWidth-1:0] account_wdata;
+  logic [   AccountWordWidth-1:0] account_rdata;
+
+  always_comb begin
+    account_en = 1'b0;
+    account_we = 1'b0;
+    account_addr = order_account_address;
+    account_wdata = '0;
+    if (account_claim[0]) begin
+      account_en   = {1'b0, sweep_address} < AccountSweepEnd;
+      account_we   = 1'b1;
+      account_addr = sweep_address[AccountAddressWidth-1:0];
+    end else if (account_claim[1]) begin
+      account_en = 1'b1;
+    end else if (account_claim[2]) begin
+      account_en = 1'b1;
+      account_we = host_write;
+      account_addr = host_address[AccountAddressWidth-1:0];
+      account_wdata = host_word[AccountWordWidth-1:0];
+    end
+  end
+
+  ptg_ram_sp #(
+      .DEPTH(AccountDepth),
+      .WIDTH(AccountWordWidth)
+  ) u_account_ram (
+      .clk  (clk),
+      .en   (account_en),
+      .we   (account_we),
+      .addr (account_addr),
+      .wdata(account_wdata),
+      .rdata(account_rdata)
+  );
+
+  // reference price RAM
+  logic                             reference_en;
+  logic                             reference_we;
+  logic [ReferenceAddressWidth-1:0] reference_addr;
+  logic [   ReferenceWordWidth-1:0] reference_wdata;
+  logic [   ReferenceWordWidth-1:0] reference_rdata;
+
+  always_comb begin
+    reference_en = 1'b0;
+    reference_we = 1'b0;
+    reference_addr = order_reference_address;
+    reference_wdata = '0;
+    if (reference_claim[0]) begin
+      reference_en   = {1'b0, sweep_address} < ReferenceSweepEnd;
+      reference_we   = 1'b1;
+      reference_addr = sweep_address[ReferenceAddressWidth-1:0];
+    end else if (reference_claim[1]) begin
+      reference_en = 1'b1;
+    end else if (reference_claim[2]) begin
+      reference_en = 1'b1;
+      reference_we = host_write;
+      reference_addr = host_address[ReferenceAddressWidth-1:0];
+      reference_wdata = host_word[ReferenceWordWidth-1:0];
+    end else if (reference_claim[3]) begin
+      reference_en = 1'b1;
+      reference_we = 1'b1;
+      reference_addr = s_ref_instrument[ReferenceAddressWidth-1:0];
+      reference_wdata = {^ref_entry, ref_entry};
+    end
+  end
+
+  ptg_ram_sp #(
+      .DEPTH(ReferenceDepth),
+      .WIDTH(ReferenceWordWidth)
+  ) u_reference_ram (
+      .clk  (clk),
+      .en   (reference_en),
+      .we   (reference_we),
+      .addr (reference_addr),
+      .wdata(reference_wdata),
+      .rdata(reference_rdata)
+  );
+
+  // read data, captured in the only cycle it is defined
+  logic                           instrument_read;
+  logic                           account_read;
+  logic                           reference_read;
+  logic [InstrumentWordWidth-1:0] instrument_word;
+  logic [   AccountWordWidth-1:0] account_word;
+  logic [ ReferenceWordWidth-1:0] reference_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      instrument_read <= 1'b0;
+      account_read <= 1'b0;
+      reference_read <= 1'b0;
+    end else begin
+      instrument_read <= instrument_en && !instrument_we;
+      account_read <= account_en && !account_we;
+      reference_read <= reference_en && !reference_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (instrument_read) begin
+      instrument_word <= instrument_rdata;
+    end
+    if (account_read) begin
+      account_word <= account_rdata;
+    end
+    if (reference_read) begin
+      reference_word <= reference_rdata;
+    end
+  end
+
+  // entries and parity checks
+  instrument_config_t instrument_entry;
+  account_config_t    account_entry;
+  reference_price_t   reference_entry;
+  logic               instrument_parity_error;
+  logic               account_parity_error;
+  logic               reference_parity_error;
+
+  assign instrument_entry = instrument_word[InstrumentWordWidth-2:0];
+  assign account_entry = account_word[AccountWordWidth-2:0];
+  assign reference_entry = reference_word[ReferenceWordWidth-2:0];
+  assign instrument_parity_error = ^instrument_word;
+  assign account_parity_error = ^account_word;
+  assign reference_parity_error = ^reference_word;
+
+  // config out in c18
+  logic [2:0] config_stage;
+  logic [1:0] order_stage;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      config_stage <= '0;
+      order_stage <= '0;
+      config_out.valid <= 1'b0;
+    end else begin
+      config_stage <= {config_stage[1:0], record.key_valid};
+      order_stage <= {order_stage[0], order_read};
+      config_out.valid <= config_stage[2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (config_stage[2]) begin
+      if (order_stage[1]) begin
+        config_out.instrument <= instrument_entry;
+        config_out.instrument_parity_error <= instrument_parity_error;
+        config_out.account <= account_entry;
+        config_out.account_parity_error <= account_parity_error;
+        config_out.reference_price <= reference_entry;
+        config_out.reference_parity_error <= reference_parity_error;
+      end else begin
+        config_out.instrument <= '0;
+        config_out.instrument_parity_error <= 1'b0;
+        config_out.account <= '0;
+        config_out.account_parity_error <= 1'b0;
+        config_out.reference_price <= '0;
+        config_out.reference_parity_error <= 1'b0;
+      end
+    end
+  end
+
+  // host ack, three cycles after the RAM cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_access.ack <= 1'b0;
+    end else begin
+      table_access.ack <= host_stage[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_stage[1]) begin
+      table_access.read_data <= '0;
+      table_access.parity_error <= 1'b0;
+      if (!host_write && host_table == TABLE_INSTRUMENT_CONFIG) begin
+        table_access.read_data <= STAGING_WIDTH'(instrument_entry);
+        table_access.parity_error <= instrument_parity_error;
+      end else if (!host_write && host_table == TABLE_ACCOUNT_CONFIG) begin
+        table_access.read_data <= STAGING_WIDTH'(account_entry);
+        table_access.parity_error <= account_parity_error;
+      end else if (!host_write && host_table == TABLE_REFERENCE_PRICE) begin
+        table_access.read_data <= STAGING_WIDTH'(reference_entry);
+        table_access.parity_error <= reference_parity_error;
+      end
+    end
+  end
+
+endmodule
