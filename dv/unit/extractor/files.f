@@ -1,0 +1,10 @@
+rtl/ptg_pkg.sv
+rtl/if/ptg_beat_if.sv
+rtl/if/ptg_frame_if.sv
+rtl/if/ptg_template_if.sv
+rtl/if/ptg_session_if.sv
+rtl/if/ptg_record_if.sv
+rtl/ptg_mul_sat.sv
+rtl/ptg_extractor.sv
+rtl/chk/ptg_extractor_chk.sv
+dv/unit/extractor/tb_ptg_extractor.sv
