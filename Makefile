@@ -1,0 +1,113 @@
+BUILD_DIR ?= $(CURDIR)/build
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+
+TOP := ptg_gate
+RTL_LIST ?= rtl/ptg_gate.f
+CHK_LIST ?= rtl/ptg_chk.f
+MODEL_LIST := dv/models/fakeram7.f
+
+# shipped builds of the top
+BUILDS := default minimal
+PARAMS_default :=
+PARAMS_minimal := MASS_CANCEL_EN=0 AUDIT_EN=0 RATIO_EN=0
+
+# Layout runs with reduced tables, given as ORFS top parameters (NAME VALUE NAME VALUE ...).
+PNR_PARAMS ?=
+FLOW_DIR ?= $(BUILD_DIR)/flow
+
+VERILATOR_LINT := verilator --lint-only -Wall --assert --top-module $(TOP) rtl/lint/verilator.vlt
+SLANG_LINT := slang -f rtl/lint/slang.f --top $(TOP)
+ORFS = cd $(FLOW_DIR) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+	make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+
+require = @command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH" >&2; exit 1; }
+sources = $(filter %.sv %.svh %.v,$(file < $(1)))
+
+.PHONY: all ci lint lint-verilator lint-slang lint-verible elab test test-one synth pnr clean \
+	rtl-list chk-list flow-setup
+.PHONY: $(addprefix lint-verilator-,$(BUILDS) macros) $(addprefix lint-slang-,$(BUILDS) macros)
+.PHONY: $(addprefix elab-,$(BUILDS))
+
+all: ci
+
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) test
+
+rtl-list chk-list: LIST = $(if $(filter rtl-list,$@),$(RTL_LIST),$(CHK_LIST))
+rtl-list chk-list:
+	@test -f $(LIST) || { echo "error: file list $(LIST) is missing" >&2; exit 1; }
+
+# lint
+lint: lint-verilator lint-slang lint-verible
+
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS) macros)
+lint-slang: $(addprefix lint-slang-,$(BUILDS) macros)
+
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%: rtl-list chk-list
+	$(call require,verilator)
+	$(VERILATOR_LINT) -f $(RTL_LIST) -f $(CHK_LIST) $(addprefix -G,$(PARAMS_$*))
+
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%: rtl-list chk-list
+	$(call require,slang)
+	$(SLANG_LINT) -f $(RTL_LIST) -f $(CHK_LIST) $(addprefix -G ,$(PARAMS_$*))
+
+# synthesis view, with the macro models standing in for the fakeram cells
+lint-verilator-macros: rtl-list
+	$(call require,verilator)
+	$(VERILATOR_LINT) -DSYNTHESIS -DPTG_ASAP7_MACROS -f $(RTL_LIST) -f $(MODEL_LIST)
+
+lint-slang-macros: rtl-list
+	$(call require,slang)
+	$(SLANG_LINT) -DSYNTHESIS -DPTG_ASAP7_MACROS -f $(RTL_LIST) -f $(MODEL_LIST)
+
+lint-verible: rtl-list chk-list
+	$(call require,verible-verilog-lint)
+	verible-verilog-lint --rules_config rtl/lint/verible.rules \
+	  $(call sources,$(RTL_LIST)) $(call sources,$(CHK_LIST))
+
+# elaboration checks
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%: rtl-list
+	$(call require,yosys)
+	mkdir -p $(BUILD_DIR)/elab/$*
+	ELAB_TOP=$(TOP) ELAB_FILELIST=$(RTL_LIST) ELAB_PARAMS="$(PARAMS_$*)" \
+	  ELAB_OUT=$(BUILD_DIR)/elab/$* \
+	  yosys -q -l $(BUILD_DIR)/elab/$*/yosys.log -c syn/elab.tcl
+
+# simulation
+test:
+	$(call require,python3)
+	$(call require,verilator)
+	python3 scripts/run_tests.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT)
+
+test-one:
+	@test -n "$(T)" || { echo "usage: make test-one T=<test name>" >&2; exit 1; }
+	$(call require,python3)
+	$(call require,verilator)
+	python3 scripts/run_tests.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT) --only $(T)
+
+# ASAP7 flow, never part of ci
+flow-setup: rtl-list
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "error: FLOW_HOME must point to the OpenROAD-flow-scripts flow folder" >&2; exit 1; }
+	@case "$(abspath $(FLOW_DIR))/" in "$(CURDIR)"/*) \
+	  echo "error: the flow must run outside the repository, set FLOW_DIR or BUILD_DIR" >&2; \
+	  exit 1;; esac
+	mkdir -p $(FLOW_DIR)
+
+synth: flow-setup
+	$(ORFS) FLOW_VARIANT=full synth
+
+pnr: flow-setup
+	$(ORFS) FLOW_VARIANT=reduced VERILOG_TOP_PARAMS="$(PNR_PARAMS)"
+
+clean:
+	@test -n "$(BUILD_DIR)" && test "$(abspath $(BUILD_DIR))" != / || \
+	  { echo "error: refusing to remove BUILD_DIR=$(BUILD_DIR)" >&2; exit 1; }
+	rm -rf -- $(BUILD_DIR)

@@ -1,0 +1,63 @@
+module ptg_fifo_chk #(
+    parameter int DEPTH = 4,
+    localparam int COUNT_WIDTH = $clog2(DEPTH) + 1
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   push,
+    input logic                   full,
+    input logic                   pop,
+    input logic                   empty,
+    input logic [COUNT_WIDTH-1:0] count
+);
+
+  localparam logic [COUNT_WIDTH-1:0] FULL_COUNT = COUNT_WIDTH'(DEPTH);
+
+  logic push_accepted;
+  logic pop_accepted;
+  logic [COUNT_WIDTH-1:0] next_count;
+
+  assign push_accepted = push && !full;
+  assign pop_accepted = pop && !empty;
+  assign next_count = count + COUNT_WIDTH'(push_accepted) - COUNT_WIDTH'(pop_accepted);
+
+  // handshake
+  controls_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push, pop}));
+
+  no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) !(push && full));
+
+  no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pop && empty));
+
+  // occupancy
+  empty_after_reset :
+  assert property (@(posedge clk) !rst_n |=> count == '0);
+
+  // a one-entry count cannot exceed its range
+  if (DEPTH > 1) begin : g_range
+    count_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) count <= FULL_COUNT);
+  end
+
+  flags_match_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      empty == (count == '0) && full == (count == FULL_COUNT));
+
+  count_follows_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> count == $past(next_count));
+
+endmodule
+
+bind ptg_fifo ptg_fifo_chk #(
+    .DEPTH(DEPTH)
+) u_ptg_fifo_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (push),
+    .full (full),
+    .pop  (pop),
+    .empty(empty),
+    .count(count)
+);
