@@ -292,7 +292,8 @@ which is sign-extended from its width. The descriptor index fixes the field's me
      - client order ID, 64 bits
    * - 3
      - ``SIDE``
-     - compared with ``SIDE_BUY``, ``SIDE_SELL`` and ``SIDE_SHORT`` in that order
+     - the whole field value compared with ``SIDE_BUY``, ``SIDE_SELL`` and ``SIDE_SHORT``
+       (zero-extended) in that order
    * - 4
      - ``QUANTITY``
      - order quantity, or fill quantity in a fill report, 1 to 2^32 - 1
@@ -438,9 +439,10 @@ Parity
 ~~~~~~
 
 Every table entry carries even parity over its data bits, computed on write and checked on every
-read. An order-side message uses its matched template, its session config entry and, for a new
-order or replace with the account or instrument in range, the account config entry, the
-instrument config entry and the instrument's reference-price entry, plus the state entries it reads
+read. An order-side message uses its session config entry, and a message without a framing fault
+also uses its matched template and, for a new order or replace, the account config entry when ``ACCOUNT`` is
+present and in range, and the instrument config entry and the instrument's reference-price entry
+when ``INSTRUMENT`` is present and in range, plus the state entries it reads
 from the book, position, exposure and throttle tables. A parity error in any entry it uses rejects
 it with ``PARITY`` unless a lower code applies. Because the data of an entry is kept as written and
 only its parity is wrong, the other checks still see the stored data.
@@ -459,10 +461,13 @@ Reference prices
 
 The reference-price port writes one entry per transfer (``VALID`` set, price as given). It is
 ready in every cycle after the init sweep except the cycle in which an order reads the table
-(c15 of each message with a matched new-order or replace template) and cycles in which a host table
-access uses the table. An update transferred in cycle u is seen by an order with first beat in c0
+(c15 of each message whose window matched a new-order or replace template, whatever its later
+framing result) and cycles in which a host table access uses the table. A host write to the table takes
+effect in some cycle between the write of ``TABLE_CONTROL`` and the end of ``TABLE_BUSY``, so an
+order whose c0 + 14 falls in that interval may see either value. An update transferred in cycle u is seen by an order with first beat in c0
 exactly when u <= c0 + K_ref, with **K_ref = 14**. A host write and a stream update of the same
-entry take effect in the order of their cycles.
+entry take effect in the order of their cycles. An update for an instrument at or above
+``NUM_INSTRUMENTS`` is accepted and discarded.
 
 Verdict, notices and egress
 ---------------------------
@@ -547,8 +552,10 @@ one per order-side message and one per generated cancel.
      - 63:0
      - ``time_ns`` at c0 (at the cancel's build for a generated cancel)
 
-Fields that the message did not carry read as zero in the notice and the audit record. For a
-``FRAMING`` reject the template, kind, byte count and client order ID fields are all zero. For any
+Fields that the message did not carry read as zero in the notice and the audit record, and a
+field wider than its slot is cut to its low bits. For a
+``FRAMING`` reject every field of the notice and the audit record other than the reason, the
+session and the time is zero. For any
 other reject they describe the matched template and the fields as extracted, with bytes past the
 end of the message read as zero.
 
@@ -560,7 +567,8 @@ the six-cycle spacing of first beats, but reports may have gaps. A report's time
 cycle r_end in which its ``tlast`` is transferred. Reports are scheduled in arrival order at
 r_sched = max(r_end, r_sched of the previous report + 6), so at most one report enters the
 extractor every six cycles. A framing fault, truncation, length fault, missing template match,
-parity error or field error makes the report invalid: it is counted in ``REPORTS_INVALID`` and not
+parity error or field error makes the report invalid (a report uses the bank that was active in
+the cycle of its first beat): it is counted in ``REPORTS_INVALID`` and not
 applied. ``SESSION.ENABLE`` does not apply to reports. A valid report is counted in
 ``REPORTS_BY_KIND`` of its kind.
 
@@ -702,11 +710,12 @@ tables (``STATUS.SHADOW_HOLD``). Software brings the new shadow bank up to date 
 Reset and init
 ~~~~~~~~~~~~~~
 
-The block has one clock and one reset, so a reset always covers the whole block. While ``rst_n``
-is low every ready and valid output is low and ``irq`` is low. Reset clears the control state,
+The block has one clock and one reset, so a reset always covers the whole block. In every cycle in which ``rst_n``
+is low, every ready and valid output is low and ``irq`` is low, so no transfer completes on any
+port during reset. Reset clears the control state,
 registers, counters, kill state and the flop tables (templates invalid, sessions disabled), then
 an init sweep writes every SRAM entry to zero data with valid parity (configs disabled, reference
-prices invalid, state tables empty). The sweep takes at most 2 x ``NUM_INSTRUMENTS`` + 64 cycles.
+prices invalid, state tables empty). The sweep takes at most 2 x max(``NUM_INSTRUMENTS``, ``NUM_ACCOUNTS``) + 64 cycles.
 Until it ends (``STATUS.INIT_DONE``) the stream ports are not ready and table commands answer
 ``SLVERR``, while register reads and writes work from the first cycle after reset.
 
@@ -776,8 +785,8 @@ or an index out of range, or before the init sweep ends, has no effect and answe
    * - 0x038
      - ``PARITY_INJECT``
      - RW
-     - [4:0] table, [8] ``ARM``. The next write to that table from any source stores inverted
-       parity, then ``ARM`` clears.
+     - [4:0] table, [8] ``ARM``. The next host write to that table stores inverted parity, then
+       ``ARM`` clears.
    * - 0x040
      - ``TABLE_CONTROL``
      - WO
@@ -837,15 +846,20 @@ or an index out of range, or before the init sweep ends, has no effect and answe
      - RO
      - [0] kill bit of that account
 
-Counters are 32 bits and wrap. Reserved bits read as zero and writes to them are ignored. Offsets
-0x100 to 0x1FF that are not listed read as zero with ``OKAY``.
+Counters are 32 bits and wrap. Reserved bits read as zero and writes to them are ignored. A
+write-only register reads as zero with ``OKAY``. Offsets 0x100 to 0x1FF that are not listed read as
+zero with ``OKAY``, and a write to them answers ``SLVERR``. ``STATUS.ACTIVE_BANK`` shows the bank
+that a message starting in the cycle of the read would use.
 
 Table access
 ~~~~~~~~~~~~
 
 A table access copies one entry between the staging window and a table. ``STATUS.TABLE_BUSY`` is
 set from the write of ``TABLE_CONTROL`` until the access completes, which is within 64 cycles for
-every table. A read of a banked table reads the shadow bank unless ``ACTIVE`` is set. A read of an
+every table, plus the rest of a ``SHADOW_HOLD`` for a banked write. A read of a banked table reads
+the shadow bank unless ``ACTIVE`` is set, and ``ACTIVE`` is ignored for writes and for tables
+without banks. A ``COMMIT`` written while a banked write is busy may flip the bank before or after
+that write lands, so software waits for ``TABLE_BUSY`` to clear first. A read of an
 entry with a parity error still returns its data and sets ``STATUS.TABLE_PARITY``. Staging bits
 beyond an entry's width are written as zero by a read and ignored by a write.
 

@@ -185,6 +185,7 @@ module ptg_checks
   logic signed    [      NOTIONAL_WIDTH-1:0] price_max_notional;
   logic signed    [      NOTIONAL_WIDTH-1:0] price_max_notional_negated;
   logic                                      price_parity_event;
+  logic                                      price_session_parity_error;
   table_e                                    price_parity_table;
   logic           [   TABLE_INDEX_WIDTH-1:0] price_parity_index;
   logic           [       SESSION_WIDTH-1:0] price_session;
@@ -221,6 +222,7 @@ module ptg_checks
       price_max_notional <= config_max_notional;
       price_max_notional_negated <= config_max_notional_negated;
       price_parity_event <= parity_any_bad;
+      price_session_parity_error <= key_session_parity_error;
       price_parity_table <= parity_first_table;
       price_parity_index <= parity_first_index;
       price_session <= key_session;
@@ -302,7 +304,8 @@ module ptg_checks
       parity.event_valid <= 1'b0;
     end else begin
       check.valid <= last_valid;
-      parity.event_valid <= last_valid && price_parity_event;
+      parity.event_valid <= last_valid
+          && (frame.fault ? price_session_parity_error : price_parity_event);
     end
   end
 
@@ -329,6 +332,12 @@ module ptg_checks
       check.notional <= $unsigned(notional_magnitude);
       parity.table_id <= price_parity_table;
       parity.index <= price_parity_index;
+
+      // a framing fault uses only the session entry, whatever the partial window matched
+      if (frame.fault) begin
+        parity.table_id <= TABLE_SESSION_CONFIG;
+        parity.index <= TABLE_INDEX_WIDTH'(price_session);
+      end
     end
   end
 

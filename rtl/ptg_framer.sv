@@ -43,9 +43,10 @@ module ptg_framer
   assign in_message = state != STATE_IDLE;
   assign consumers_ok = ORDER_SIDE ? credit.egress_ok && credit.notice_ok && credit.audit_ok : 1'b1;
 
-  // Only registers feed s_tready. The credit flags are already registered by their owners and are
-  // used in the cycle they are valid, so a drained egress FIFO opens the port in the next cycle.
-  assign s_tready = in_message || (spacing_ok && status.ports_ready && consumers_ok);
+  // Only registers and rst_n feed s_tready. The credit flags are already registered by their owners
+  // and are used in the cycle they are valid, so a drained egress FIFO opens the port in the next
+  // cycle. rst_n closes the port in the first reset cycle, before the state has cleared.
+  assign s_tready = rst_n && (in_message || (spacing_ok && status.ports_ready && consumers_ok));
   assign transfer = s_tvalid && s_tready;
   assign first_beat = transfer && !in_message;
 

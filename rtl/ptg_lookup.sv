@@ -172,6 +172,7 @@ module ptg_lookup
 
   // reference-price stream, ready decided a cycle ahead
   logic ref_ready_next;
+  logic ref_ready_q;
   logic ref_write;
 
   assign ref_ready_next = status.ports_ready && !sweep_active && !ctrl.init_start
@@ -180,13 +181,16 @@ module ptg_lookup
   // An update for an instrument beyond the table is taken and dropped rather than aliased.
   assign ref_write = s_ref_valid && s_ref_ready && int'(s_ref_instrument) < NUM_INSTRUMENTS;
 
+  // rst_n closes the port in the first reset cycle, before the register has cleared
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s_ref_ready <= 1'b0;
+      ref_ready_q <= 1'b0;
     end else begin
-      s_ref_ready <= ref_ready_next;
+      ref_ready_q <= ref_ready_next;
     end
   end
+
+  assign s_ref_ready = ref_ready_q && rst_n;
 
   reference_price_t ref_entry;
 
