@@ -1,0 +1,1671 @@
+module tb_ptg_control;
+  import ptg_pkg::*;
+
+  localparam int Accounts = 16;
+  localparam int Instruments = 32;
+  localparam int Orders = 64;
+  localparam int InitCycles = 150;
+  localparam int OwnerDelayMax = 12;
+  localparam int PollLimit = 200;
+  localparam int FailPrintLimit = 30;
+  localparam int unsigned DefaultSeed = 32'd4_711;
+
+  localparam logic [1:0] Okay = 2'b00;
+  localparam logic [1:0] Slverr = 2'b10;
+
+  // register map
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegVersion = 12'h004;
+  localparam logic [11:0] RegFeatures = 12'h008;
+  localparam logic [11:0] RegControl = 12'h010;
+  localparam logic [11:0] RegStatus = 12'h014;
+  localparam logic [11:0] RegCommit = 12'h018;
+  localparam logic [11:0] RegIrqStatus = 12'h020;
+  localparam logic [11:0] RegIrqMask = 12'h024;
+  localparam logic [11:0] RegParityCount = 12'h030;
+  localparam logic [11:0] RegParityLog = 12'h034;
+  localparam logic [11:0] RegParityInject = 12'h038;
+  localparam logic [11:0] RegTableControl = 12'h040;
+  localparam logic [11:0] RegTableIndex = 12'h044;
+  localparam logic [11:0] RegData0 = 12'h080;
+  localparam logic [11:0] RegVerdictCount0 = 12'h100;
+  localparam logic [11:0] RegCancelsGenerated = 12'h180;
+  localparam logic [11:0] RegReportsInvalid = 12'h184;
+  localparam logic [11:0] RegReportsUnknown = 12'h188;
+  localparam logic [11:0] RegReportsByKind0 = 12'h1A0;
+  localparam logic [11:0] RegKillControl = 12'h200;
+
+  localparam logic [31:0] ExpectedId = 32'h5054_4731;
+  localparam logic [31:0] ExpectedVersion = 32'h0001_0000;
+  // accounts 2^4, instruments 2^5, orders 2^6, mass cancel and ratio present, audit absent
+  localparam logic [31:0] ExpectedFeatures = 32'h0605_0405;
+
+  localparam int StatusInitDone = 0;
+  localparam int StatusActiveBank = 1;
+  localparam int StatusTableBusy = 2;
+  localparam int StatusShadowHold = 3;
+  localparam int StatusTableParity = 4;
+
+  typedef logic [STAGING_WORDS-1:0][31:0] words_t;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  // host port
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [11:0] s_axil_awaddr;
+  logic [2:0] s_axil_awprot;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [11:0] s_axil_araddr;
+  logic [2:0] s_axil_arprot;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic irq;
+
+  ptg_status_if status ();
+  ptg_template_if order_templates ();
+  ptg_template_if report_templates ();
+  ptg_session_if order_session ();
+  ptg_session_if report_session ();
+  ptg_ctrl_if lookup_ctrl ();
+  ptg_table_if lookup_table ();
+  ptg_parity_if order_parity ();
+  ptg_verdict_if verdict ();
+  ptg_record_if report_record ();
+
+  ptg_control #(
+      .MASS_CANCEL_EN (1'b1),
+      .AUDIT_EN       (1'b0),
+      .RATIO_EN       (1'b1),
+      .NUM_ACCOUNTS   (Accounts),
+      .NUM_INSTRUMENTS(Instruments),
+      .NUM_ORDERS     (Orders)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .irq             (irq),
+      .status          (status),
+      .order_templates (order_templates),
+      .report_templates(report_templates),
+      .order_session   (order_session),
+      .report_session  (report_session),
+      .lookup_ctrl     (lookup_ctrl),
+      .lookup_table    (lookup_table),
+      .order_parity    (order_parity),
+      .verdict         (verdict),
+      .report_record   (report_record)
+  );
+
+  initial clk = 1'b0;
+  always #1.28 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // results
+  int unsigned passed;
+  int unsigned failed;
+
+  task automatic check(input logic condition, input string text);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= FailPrintLimit) $display("FAIL cycle %0d: %s", cycle, text);
+    end
+  endtask
+
+  // ready generators
+  int unsigned bready_percent;
+  int unsigned rready_percent;
+  int unsigned valid_gap_max;
+
+  always @(posedge clk) begin
+    s_axil_bready <= $urandom_range(99, 0) < bready_percent;
+    s_axil_rready <= $urandom_range(99, 0) < rready_percent;
+  end
+
+  // write and read servers, so that each channel's handshake code exists once; callers queue
+  // a request and wait for its response
+  typedef struct {
+    logic [11:0] address;
+    logic [31:0] data;
+    logic [3:0]  strobe;
+  } request_t;
+
+  request_t write_requests[$];
+  request_t read_requests[$];
+  logic [1:0] write_responses[$];
+  logic [1:0] read_responses[$];
+  logic [31:0] read_results[$];
+  int unsigned writes_issued;
+  int unsigned writes_done;
+  int unsigned reads_issued;
+  int unsigned reads_done;
+  longint unsigned last_write_cycle;
+  longint unsigned last_read_cycle;
+  event write_kick;
+  event read_kick;
+
+  initial
+    forever begin
+      request_t request;
+      int unsigned skew;
+      while (write_requests.size() == 0) @(write_kick);
+      request = write_requests.pop_front();
+      repeat ($urandom_range(valid_gap_max, 0)) @(posedge clk);
+      skew = $urandom_range(3, 0) == 0 ? $urandom_range(3, 1) : 0;
+      s_axil_awaddr <= request.address;
+      s_axil_awprot <= 3'($urandom);
+      s_axil_wdata  <= request.data;
+      s_axil_wstrb  <= request.strobe;
+      if (skew != 0 && $urandom_range(1, 0) == 0) begin
+        s_axil_awvalid <= 1'b1;
+        repeat (skew) @(posedge clk);
+        s_axil_wvalid <= 1'b1;
+      end else if (skew != 0) begin
+        s_axil_wvalid <= 1'b1;
+        repeat (skew) @(posedge clk);
+        s_axil_awvalid <= 1'b1;
+      end else begin
+        s_axil_awvalid <= 1'b1;
+        s_axil_wvalid  <= 1'b1;
+      end
+      do @(posedge clk); while (!(s_axil_awready && s_axil_wready));
+      last_write_cycle = cycle;
+      s_axil_awvalid <= 1'b0;
+      s_axil_wvalid  <= 1'b0;
+      do @(posedge clk); while (!(s_axil_bvalid && s_axil_bready));
+      write_responses.push_back(s_axil_bresp);
+      writes_done++;
+    end
+
+  initial
+    forever begin
+      request_t request;
+      while (read_requests.size() == 0) @(read_kick);
+      request = read_requests.pop_front();
+      repeat ($urandom_range(valid_gap_max, 0)) @(posedge clk);
+      s_axil_arvalid <= 1'b1;
+      s_axil_araddr  <= request.address;
+      s_axil_arprot  <= 3'($urandom);
+      do @(posedge clk); while (!s_axil_arready);
+      last_read_cycle = cycle;
+      s_axil_arvalid <= 1'b0;
+      do @(posedge clk); while (!(s_axil_rvalid && s_axil_rready));
+      read_results.push_back(s_axil_rdata);
+      read_responses.push_back(s_axil_rresp);
+      reads_done++;
+    end
+
+  task automatic axi_write(input logic [11:0] address, input logic [31:0] data,
+                           input logic [3:0] strobe, output logic [1:0] response);
+    request_t request;
+    request.address = address;
+    request.data = data;
+    request.strobe = strobe;
+    write_requests.push_back(request);
+    writes_issued++;
+    ->write_kick;
+    while (writes_done != writes_issued) @(posedge clk);
+    response = write_responses.pop_front();
+  endtask
+
+  task automatic axi_read(input logic [11:0] address, output logic [31:0] data,
+                          output logic [1:0] response);
+    request_t request;
+    request.address = address;
+    request.data = '0;
+    request.strobe = '0;
+    read_requests.push_back(request);
+    reads_issued++;
+    ->read_kick;
+    while (reads_done != reads_issued) @(posedge clk);
+    data = read_results.pop_front();
+    response = read_responses.pop_front();
+  endtask
+
+  task automatic write_expect(input logic [11:0] address, input logic [31:0] data,
+                              input logic [3:0] strobe, input logic [1:0] expected);
+    logic [1:0] response;
+    axi_write(address, data, strobe, response);
+    check(response === expected, $sformatf(
+          "write %03h = %08h strobe %h: response %0d, expected %0d",
+          address,
+          data,
+          strobe,
+          response,
+          expected
+          ));
+  endtask
+
+  task automatic write_ok(input logic [11:0] address, input logic [31:0] data);
+    write_expect(address, data, 4'hF, Okay);
+  endtask
+
+  task automatic read_expect(input logic [11:0] address, input logic [31:0] expected,
+                             input logic [1:0] expected_response);
+    logic [31:0] data;
+    logic [ 1:0] response;
+    axi_read(address, data, response);
+    check(data === expected && response === expected_response, $sformatf(
+          "read %03h: %08h response %0d, expected %08h response %0d",
+          address,
+          data,
+          response,
+          expected,
+          expected_response
+          ));
+  endtask
+
+  task automatic read_value(input logic [11:0] address, output logic [31:0] data);
+    logic [1:0] response;
+    axi_read(address, data, response);
+    check(response === Okay, $sformatf("read %03h: response %0d", address, response));
+  endtask
+
+  // handshake monitor
+  int unsigned both_accepted;
+  int unsigned bank_flips;
+  logic bank_history[longint unsigned];
+  logic previous_aw_accept;
+  logic previous_ar_accept;
+  logic previous_reset = 1'b0;
+
+  initial
+    forever begin
+      @(posedge clk);
+      bank_history[cycle] = status.active_bank;
+      if (!rst_n) begin
+        check(
+            !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid
+            && !s_axil_rvalid && !irq,
+            "a ready, valid or irq output is high in reset");
+        if (previous_reset) check(!status.ports_ready, "ports_ready high in reset");
+        previous_aw_accept = 1'b0;
+        previous_ar_accept = 1'b0;
+        previous_reset = 1'b1;
+      end else begin
+        previous_reset = 1'b0;
+        if (s_axil_awready !== s_axil_wready) check(1'b0, "awready and wready differ");
+        if (s_axil_awready && !(s_axil_awvalid && s_axil_wvalid)) begin
+          check(1'b0, "write accepted without both valids");
+        end
+        if (previous_aw_accept && !s_axil_bvalid) check(1'b0, "no bvalid after a write");
+        if (previous_ar_accept && !s_axil_rvalid) check(1'b0, "no rvalid after a read");
+        if (s_axil_awready && s_axil_arready) both_accepted++;
+        if (cycle > 0 && bank_history.exists(
+                cycle - 1
+            ) && bank_history[cycle-1] !== status.active_bank)
+          bank_flips++;
+        previous_aw_accept = s_axil_awready;
+        previous_ar_accept = s_axil_arready;
+      end
+    end
+
+  // stand-in owner of tables 4, 5 and 6
+  typedef struct {
+    logic                     parity;
+    logic [STAGING_WIDTH-1:0] data;
+  } stored_t;
+
+  stored_t owner_ram[bit [31:0]];
+  int unsigned owner_requests;
+  int unsigned owner_injects;
+  logic owner_last_write;
+  logic owner_last_inject;
+  logic owner_last_bank;
+  table_e owner_last_table;
+  logic [TABLE_INDEX_WIDTH-1:0] owner_last_index;
+  logic [STAGING_WIDTH-1:0] owner_last_data;
+  int unsigned owner_delay_max;
+  int unsigned owner_delay_min;
+  int owner_count;
+  int init_count;
+  int unsigned init_pulses;
+
+  typedef enum int {
+    OWNER_IDLE,
+    OWNER_WAIT,
+    OWNER_ACK
+  } owner_state_e;
+
+  owner_state_e owner_state;
+
+  function automatic bit [31:0] owner_key(input table_e table_id, input logic bank,
+                                          input logic [TABLE_INDEX_WIDTH-1:0] index);
+    logic banked;
+    banked = table_id != TABLE_REFERENCE_PRICE;
+    return {3'd0, table_id, 3'd0, banked && bank, index};
+  endfunction
+
+  initial
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        lookup_table.ack          <= 1'b0;
+        lookup_table.read_data    <= '0;
+        lookup_table.parity_error <= 1'b0;
+        lookup_ctrl.init_done     <= 1'b0;
+        owner_state = OWNER_IDLE;
+        init_count  = -1;
+        owner_ram.delete();
+      end else begin
+        // init sweep
+        if (lookup_ctrl.init_start) begin
+          init_pulses++;
+          init_count = InitCycles;
+        end else if (init_count > 0) begin
+          init_count--;
+        end else if (init_count == 0) begin
+          lookup_ctrl.init_done <= 1'b1;
+        end
+
+        lookup_table.ack <= 1'b0;
+        case (owner_state)
+          OWNER_IDLE: begin
+            if (lookup_table.request) begin
+              owner_requests++;
+              owner_last_write = lookup_table.write;
+              owner_last_inject = lookup_table.inject;
+              owner_last_bank = lookup_table.bank;
+              owner_last_table = lookup_table.table_id;
+              owner_last_index = lookup_table.index;
+              owner_last_data = lookup_table.write_data;
+              owner_count = int'($urandom_range(owner_delay_max, owner_delay_min));
+              owner_state = OWNER_WAIT;
+              check(
+                  lookup_table.table_id inside {TABLE_INSTRUMENT_CONFIG, TABLE_ACCOUNT_CONFIG,
+                                                TABLE_REFERENCE_PRICE},
+                  $sformatf("owner request for table %0d", lookup_table.table_id));
+            end
+          end
+          OWNER_WAIT: begin
+            if (!lookup_table.request || lookup_table.write !== owner_last_write
+              || lookup_table.inject !== owner_last_inject || lookup_table.bank !== owner_last_bank
+              || lookup_table.table_id !== owner_last_table
+              || lookup_table.index !== owner_last_index
+              || lookup_table.write_data !== owner_last_data) begin
+              check(1'b0, "owner request changed before ack");
+            end
+            if (owner_count == 0) begin
+              stored_t entry;
+              bit [31:0] key;
+              key = owner_key(owner_last_table, owner_last_bank, owner_last_index);
+              if (owner_last_write) begin
+                entry.data = owner_last_data;
+                entry.parity = (^owner_last_data) ^ owner_last_inject;
+                owner_ram[key] = entry;
+                if (owner_last_inject) owner_injects++;
+              end else begin
+                if (owner_ram.exists(key)) entry = owner_ram[key];
+                else begin
+                  entry.data   = '0;
+                  entry.parity = 1'b0;
+                end
+                lookup_table.read_data    <= entry.data;
+                lookup_table.parity_error <= entry.parity != ^entry.data;
+              end
+              lookup_table.ack <= 1'b1;
+              owner_state = OWNER_ACK;
+            end else begin
+              owner_count--;
+            end
+          end
+          default: owner_state = OWNER_IDLE;
+        endcase
+      end
+    end
+
+  // entry layouts
+  function automatic words_t layout_mask(input int table_id);
+    words_t mask;
+    foreach (mask[w]) mask[w] = '0;
+    case (table_id)
+      0, 1: begin
+        mask[0] = 32'hFFFF_7FFF;
+        mask[1] = '1;
+        mask[2] = '1;
+        mask[3] = 32'h00FF_FFFF;
+        for (int w = 4; w < 8; w++) mask[w] = 32'h07FF_07FF;
+      end
+      2: begin
+        mask[0] = 32'h0000_0007;
+        mask[1] = '1;
+        mask[2] = '1;
+      end
+      3: begin
+        for (int w = 0; w < 16; w++) mask[w] = '1;
+        mask[16] = 32'h0000_0FFF;
+      end
+      4: begin
+        mask[0] = 32'hFFFF_0003;
+        mask[1] = '1;
+      end
+      5: begin
+        mask[0] = 32'h0000_3F03;
+        for (int w = 1; w < 12; w++) mask[w] = '1;
+      end
+      6: begin
+        mask[0] = 32'h0000_0001;
+        mask[1] = '1;
+        mask[2] = '1;
+      end
+      default: ;
+    endcase
+    return mask;
+  endfunction
+
+  function automatic template_t expected_template(input words_t d);
+    template_t entry;
+    entry.valid           = d[0][0];
+    entry.kind            = d[0][3:1];
+    entry.layout          = d[0][5:4];
+    entry.type_offset     = d[0][11:6];
+    entry.type_width_m1   = d[0][13:12];
+    entry.type_big_endian = d[0][14];
+    entry.min_length      = d[0][23:16];
+    entry.max_length      = d[0][31:24];
+    entry.type_value      = d[1];
+    entry.price_scale     = d[2];
+    entry.side_buy        = d[3][7:0];
+    entry.side_sell       = d[3][15:8];
+    entry.side_short      = d[3][23:16];
+    for (int f = 0; f < NUM_FIELDS; f++) begin
+      logic [10:0] half;
+      half                       = f % 2 == 0 ? d[4+f/2][10:0] : d[4+f/2][26:16];
+      entry.fields[f].present    = half[0];
+      entry.fields[f].offset     = half[6:1];
+      entry.fields[f].width_m1   = half[9:7];
+      entry.fields[f].big_endian = half[10];
+    end
+    return entry;
+  endfunction
+
+  function automatic session_config_t expected_session(input words_t d);
+    session_config_t entry;
+    entry.enable         = d[0][0];
+    entry.layout         = d[0][2:1];
+    entry.gcra_interval  = d[1];
+    entry.gcra_tolerance = d[2];
+    return entry;
+  endfunction
+
+  function automatic cancel_image_t expected_cancel(input words_t d);
+    cancel_image_t entry;
+    for (int k = 0; k < WINDOW_BYTES; k++) begin
+      entry.image[8*k+:8] = d[k/4][8*(k%4)+:8];
+    end
+    entry.length         = d[16][7:0];
+    entry.template_index = d[16][11:8];
+    return entry;
+  endfunction
+
+  function automatic instrument_config_t expected_instrument(input words_t d);
+    instrument_config_t entry;
+    entry.enable       = d[0][0];
+    entry.restricted   = d[0][1];
+    entry.collar_bps   = d[0][31:16];
+    entry.max_quantity = d[1];
+    return entry;
+  endfunction
+
+  function automatic account_config_t expected_account(input words_t d);
+    account_config_t entry;
+    entry.enable                   = d[0][0];
+    entry.ratio_enable             = d[0][1];
+    entry.window_shift             = d[0][13:8];
+    entry.max_notional             = {d[2], d[1]};
+    entry.open_quantity_limit_buy  = d[3];
+    entry.open_quantity_limit_sell = d[4];
+    entry.open_notional_limit_buy  = {d[6], d[5]};
+    entry.open_notional_limit_sell = {d[8], d[7]};
+    entry.gcra_interval            = d[9];
+    entry.gcra_tolerance           = d[10];
+    entry.base_allowance           = d[11][15:0];
+    entry.fill_ratio               = d[11][31:16];
+    return entry;
+  endfunction
+
+  function automatic reference_price_t expected_reference(input words_t d);
+    reference_price_t entry;
+    entry.valid = d[0][0];
+    entry.price = {d[2], d[1]};
+    return entry;
+  endfunction
+
+  function automatic logic [STAGING_WIDTH-1:0] expected_owner_data(input int table_id,
+                                                                   input words_t d);
+    case (table_id)
+      4: return STAGING_WIDTH'(expected_instrument(d));
+      5: return STAGING_WIDTH'(expected_account(d));
+      default: return STAGING_WIDTH'(expected_reference(d));
+    endcase
+  endfunction
+
+  function automatic int table_entries(input int table_id);
+    case (table_id)
+      0, 1: return NUM_TEMPLATES;
+      2: return NUM_SESSIONS;
+      3: return NUM_LAYOUTS;
+      4, 6: return Instruments;
+      5: return Accounts;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic words_t random_words();
+    words_t words;
+    foreach (words[w]) words[w] = $urandom;
+    return words;
+  endfunction
+
+  // expected table contents, masked, with the parity state of each entry
+  words_t table_model[int];
+  logic   parity_bad [int];
+
+  function automatic int model_key(input int table_id, input logic bank, input int index);
+    logic model_bank;
+    model_bank = table_id == 6 ? 1'b0 : bank;
+    return table_id * 32'h20_0000 + (model_bank ? 32'h10_0000 : 0) + index;
+  endfunction
+
+  function automatic words_t model_words(input int table_id, input logic bank, input int index);
+    words_t zero;
+    int key;
+    foreach (zero[w]) zero[w] = '0;
+    key = model_key(table_id, bank, index);
+    if (table_model.exists(key)) return table_model[key];
+    return zero;
+  endfunction
+
+  function automatic logic model_parity_bad(input int table_id, input logic bank, input int index);
+    int key;
+    key = model_key(table_id, bank, index);
+    if (parity_bad.exists(key)) return parity_bad[key];
+    return 1'b0;
+  endfunction
+
+  task automatic model_set(input int table_id, input logic bank, input int index,
+                           input words_t words, input logic bad);
+    words_t mask;
+    words_t masked;
+    int key;
+    mask = layout_mask(table_id);
+    foreach (words[w]) masked[w] = words[w] & mask[w];
+    key = model_key(table_id, bank, index);
+    table_model[key] = masked;
+    parity_bad[key] = bad;
+  endtask
+
+  // expected counters
+  int unsigned expected_verdicts[NUM_REASONS];
+  int unsigned expected_reports_invalid;
+  int unsigned expected_reports_by_kind[NUM_REPORT_KINDS];
+  int unsigned expected_parity_count;
+
+  // table access helpers
+  task automatic stage_words(input words_t words);
+    for (int w = 0; w < STAGING_WORDS; w++) write_ok(RegData0 + 12'(4 * w), words[w]);
+  endtask
+
+  task automatic wait_idle();
+    logic [31:0] value;
+    int polls;
+    polls = 0;
+    do begin
+      read_value(RegStatus, value);
+      polls++;
+    end while (value[StatusTableBusy] && polls < PollLimit);
+    check(!value[StatusTableBusy], "table access did not complete");
+  endtask
+
+  task automatic table_command(input int table_id, input int index, input logic write,
+                               input logic active, input logic [1:0] expected);
+    write_ok(RegTableIndex, 32'(index));
+    write_expect(RegTableControl, {19'd0, 5'(table_id), 6'd0, active, write}, 4'hF, expected);
+  endtask
+
+  task automatic current_bank(output logic bank);
+    logic [31:0] value;
+    read_value(RegStatus, value);
+    bank = value[StatusActiveBank];
+  endtask
+
+  task automatic inject_armed(output logic armed);
+    logic [31:0] value;
+    read_value(RegParityInject, value);
+    armed = value[8];
+  endtask
+
+  // writes an entry to the shadow bank and updates the model
+  task automatic table_write(input int table_id, input int index, input words_t words,
+                             input logic inject);
+    logic bank;
+    logic shadow;
+    words_t mask;
+    int owner_before;
+    current_bank(bank);
+    shadow = !bank;
+    mask   = layout_mask(table_id);
+    stage_words(words);
+    owner_before = owner_requests;
+    table_command(table_id, index, 1'b1, 1'b0, Okay);
+    wait_idle();
+    model_set(table_id, shadow, index, words, inject);
+    foreach (words[w]) words[w] &= mask[w];
+    if (table_id >= 4) begin
+      check(owner_requests == owner_before + 1, "table write did not reach the owner");
+      check(
+          owner_last_write && owner_last_table == table_e'(table_id)
+            && owner_last_index == TABLE_INDEX_WIDTH'(index) && owner_last_inject == inject,
+          $sformatf("owner write request fields for table %0d index %0d", table_id, index));
+      if (table_id != 6) begin
+        check(owner_last_bank == shadow, $sformatf(
+              "owner write of table %0d to bank %0d", table_id, owner_last_bank));
+      end
+      check(owner_last_data == expected_owner_data(table_id, words), $sformatf(
+            "owner write data of table %0d index %0d", table_id, index));
+    end
+  endtask
+
+  // reads an entry and compares the staging window and TABLE_PARITY with the model
+  task automatic table_read_check(input int table_id, input int index, input logic active);
+    logic bank;
+    logic target;
+    logic [31:0] value;
+    words_t expected;
+    logic bad;
+    current_bank(bank);
+    target = active ? bank : !bank;
+    table_command(table_id, index, 1'b0, active, Okay);
+    wait_idle();
+    expected = model_words(table_id, target, index);
+    bad = model_parity_bad(table_id, target, index);
+    if (table_id >= 4 && table_id != 6) begin
+      check(owner_last_bank == target && !owner_last_write, $sformatf(
+            "owner read of table %0d from bank %0d, expected %0d", table_id, owner_last_bank, target
+            ));
+    end
+    for (int w = 0; w < STAGING_WORDS; w++) begin
+      read_value(RegData0 + 12'(4 * w), value);
+      check(value === expected[w], $sformatf(
+            "table %0d bank %0d index %0d DATA%0d = %08h, expected %08h",
+            table_id,
+            target,
+            index,
+            w,
+            value,
+            expected[w]
+            ));
+    end
+    read_value(RegStatus, value);
+    check(value[StatusTableParity] == bad, $sformatf(
+          "table %0d index %0d TABLE_PARITY %0d, expected %0d",
+          table_id,
+          index,
+          value[StatusTableParity],
+          bad
+          ));
+    if (bad) expected_parity_count++;
+  endtask
+
+  // pipeline read ports against the model
+  task automatic check_read_ports(input logic bank);
+    order_templates.bank  <= bank;
+    report_templates.bank <= bank;
+    order_session.bank    <= bank;
+    report_session.bank   <= !bank;
+    @(posedge clk);
+    for (int i = 0; i < NUM_TEMPLATES; i++) begin
+      check(order_templates.entry[i] === expected_template(model_words(0, bank, i)), $sformatf(
+            "order template port bank %0d entry %0d", bank, i));
+      check(order_templates.parity[i] === ((^order_templates.entry[i]) ^ model_parity_bad(0, bank, i
+            )), $sformatf("order template port bank %0d parity %0d", bank, i));
+      check(report_templates.entry[i] === expected_template(model_words(1, bank, i)), $sformatf(
+            "report template port bank %0d entry %0d", bank, i));
+      check(report_templates.parity[i] === ((^report_templates.entry[i]) ^ model_parity_bad(
+            1, bank, i)), $sformatf("report template port bank %0d parity %0d", bank, i));
+    end
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      order_session.session  <= 6'(s);
+      report_session.session <= 6'(NUM_SESSIONS - 1 - s);
+      @(posedge clk);
+      check(order_session.entry === expected_session(model_words(2, bank, s)
+            ) && order_session.parity === ((^order_session.entry) ^ model_parity_bad(2, bank, s)),
+            $sformatf("order session port bank %0d entry %0d", bank, s));
+      check(report_session.entry === expected_session(model_words(2, !bank, NUM_SESSIONS - 1 - s)
+            ) && report_session.parity === ((^report_session.entry) ^ model_parity_bad(
+            2, !bank, NUM_SESSIONS - 1 - s)), $sformatf(
+            "report session port bank %0d entry %0d", !bank, NUM_SESSIONS - 1 - s));
+    end
+  endtask
+
+  task automatic commit(output longint unsigned accept_cycle);
+    write_ok(RegCommit, 32'd1);
+    accept_cycle = last_write_cycle;
+  endtask
+
+  task automatic wait_hold_end();
+    logic [31:0] value;
+    int polls;
+    polls = 0;
+    do begin
+      read_value(RegStatus, value);
+      polls++;
+    end while (value[StatusShadowHold] && polls < PollLimit);
+    check(!value[StatusShadowHold], "shadow hold did not end");
+  endtask
+
+  // commit with the bank checked in cycles w + 3 and w + 4
+  task automatic commit_checked();
+    longint unsigned w;
+    logic old_bank;
+    logic [31:0] value;
+    old_bank = status.active_bank;
+    commit(w);
+    while (cycle < w + 6) @(posedge clk);
+    check(bank_history[w] === old_bank && bank_history[w+3] === old_bank, $sformatf(
+          "active bank changed before w + 4 (commit in %0d)", w));
+    check(bank_history[w+4] === !old_bank && bank_history[w+5] === !old_bank, $sformatf(
+          "active bank not flipped in w + 4 (commit in %0d)", w));
+    read_value(RegStatus, value);
+    check(value[StatusActiveBank] == !old_bank, "STATUS.ACTIVE_BANK after commit");
+    check(value[StatusShadowHold] == (last_read_cycle <= w + longint'(SHADOW_HOLD_CYCLES)),
+          $sformatf(
+          "STATUS.SHADOW_HOLD %0d read %0d cycles after commit",
+          value[StatusShadowHold],
+          last_read_cycle - w
+          ));
+  endtask
+
+  // event sources
+  // verdicts are driven by one process that assigns the strobe exactly once per cycle, because
+  // this simulator can drop the second of two nonblocking assignments to a signal made in one
+  // step by a looping process
+  int verdict_pending[$];
+
+  initial
+    forever begin
+      @(posedge clk);
+      if (verdict_pending.size() != 0) begin
+        verdict.valid  <= 1'b1;
+        verdict.reason <= reason_e'(verdict_pending.pop_front());
+      end else begin
+        verdict.valid <= 1'b0;
+      end
+    end
+
+  task automatic drive_verdict(input int reason);
+    verdict_pending.push_back(reason);
+    expected_verdicts[reason]++;
+    @(posedge clk);
+  endtask
+
+  task automatic drive_report(input int kind, input logic invalid, input logic template_bad,
+                              input logic session_bad, input int template_index, input int session);
+    report_record.key_valid             <= 1'b1;
+    report_record.kind                  <= 3'(kind);
+    report_record.template_index        <= 4'(template_index);
+    report_record.session               <= 6'(session);
+    report_record.template_parity_error <= template_bad;
+    report_record.session_parity_error  <= session_bad;
+    @(posedge clk);
+    report_record.key_valid             <= 1'b0;
+    report_record.kind                  <= 3'($urandom);
+    report_record.template_index        <= 4'($urandom);
+    report_record.session               <= 6'($urandom);
+    report_record.template_parity_error <= 1'($urandom);
+    report_record.session_parity_error  <= 1'($urandom);
+    repeat (MUL_SAT_LATENCY - 1) @(posedge clk);
+    report_record.price_valid    <= 1'b1;
+    report_record.report_invalid <= invalid;
+    @(posedge clk);
+    report_record.price_valid    <= 1'b0;
+    report_record.report_invalid <= 1'($urandom);
+    if (invalid) expected_reports_invalid++;
+    else expected_reports_by_kind[kind]++;
+    if (template_bad || session_bad) expected_parity_count++;
+  endtask
+
+  task automatic expect_log(input logic valid, input int table_id, input int index,
+                            input string text);
+    logic [31:0] value;
+    logic [31:0] expected;
+    expected = {valid, 2'd0, 5'(table_id), 4'd0, 20'(index)};
+    read_value(RegParityLog, value);
+    check(value === expected, $sformatf("%s: PARITY_LOG %08h, expected %08h", text, value, expected
+          ));
+  endtask
+
+  task automatic check_counters(input string text);
+    logic [31:0] value;
+    for (int r = 0; r < NUM_REASONS; r++) begin
+      read_value(RegVerdictCount0 + 12'(4 * r), value);
+      check(value == expected_verdicts[r], $sformatf(
+            "%s: VERDICT_COUNT[%0d] = %0d, expected %0d", text, r, value, expected_verdicts[r]));
+    end
+    read_value(RegReportsInvalid, value);
+    check(value == expected_reports_invalid, $sformatf(
+          "%s: REPORTS_INVALID = %0d, expected %0d", text, value, expected_reports_invalid));
+    for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
+      read_value(RegReportsByKind0 + 12'(4 * k), value);
+      check(value == expected_reports_by_kind[k], $sformatf(
+            "%s: REPORTS_BY_KIND[%0d] = %0d, expected %0d",
+            text,
+            k,
+            value,
+            expected_reports_by_kind[k]
+            ));
+    end
+    read_expect(RegCancelsGenerated, 32'd0, Okay);
+    read_expect(RegReportsUnknown, 32'd0, Okay);
+    read_value(RegParityCount, value);
+    check(value == expected_parity_count, $sformatf(
+          "%s: PARITY_COUNT = %0d, expected %0d", text, value, expected_parity_count));
+  endtask
+
+  task automatic clear_expected_counters();
+    foreach (expected_verdicts[r]) expected_verdicts[r] = 0;
+    foreach (expected_reports_by_kind[k]) expected_reports_by_kind[k] = 0;
+    expected_reports_invalid = 0;
+    expected_parity_count = 0;
+  endtask
+
+  task automatic apply_reset(input int unsigned length);
+    rst_n <= 1'b0;
+    repeat (length) @(posedge clk);
+    rst_n <= 1'b1;
+    clear_expected_counters();
+    table_model.delete();
+    parity_bad.delete();
+  endtask
+
+  // test sections
+  task automatic test_reset_and_init();
+    logic [31:0] value;
+    // requests during reset are never accepted
+    s_axil_awvalid <= 1'b1;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_arvalid <= 1'b1;
+    s_axil_awaddr  <= RegIrqMask;
+    s_axil_wdata   <= 32'h7;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_araddr  <= RegId;
+    rst_n          <= 1'b0;
+    repeat (8) @(posedge clk);
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    s_axil_arvalid <= 1'b0;
+    rst_n          <= 1'b1;
+    // the servers must not drive the channel in the same step as this process
+    @(posedge clk);
+
+    // registers work before the init sweep ends, table commands do not
+    read_expect(RegId, ExpectedId, Okay);
+    read_expect(RegVersion, ExpectedVersion, Okay);
+    read_expect(RegFeatures, ExpectedFeatures, Okay);
+    read_expect(RegIrqMask, 32'd0, Okay);
+    read_value(RegStatus, value);
+    check(value == 32'd0, $sformatf("STATUS after reset %08h", value));
+    write_ok(RegTableIndex, 32'd1);
+    write_expect(RegTableControl, 32'h0000_0000, 4'hF, Slverr);
+    write_expect(RegTableControl, 32'h0000_0401, 4'hF, Slverr);
+    read_value(RegStatus, value);
+    check(!value[StatusTableBusy], "TABLE_BUSY after a refused command");
+    check(init_pulses == 1, $sformatf("init_start pulses %0d", init_pulses));
+
+    while (!lookup_ctrl.init_done) @(posedge clk);
+    check(!status.ports_ready, "ports_ready in the cycle init_done rises");
+    @(posedge clk);
+    check(status.ports_ready, "ports_ready one cycle after init_done");
+    read_value(RegStatus, value);
+    check(value[StatusInitDone], "STATUS.INIT_DONE after init");
+    check(init_pulses == 1, $sformatf("init_start pulses %0d", init_pulses));
+  endtask
+
+  task automatic test_register_map();
+    logic [11:0] unmapped[] = '{
+        12'h00C,
+        12'h01C,
+        12'h028,
+        12'h02C,
+        12'h03C,
+        12'h048,
+        12'h07C,
+        12'h0D0,
+        12'h0FC,
+        RegKillControl,
+        12'h204,
+        12'h208,
+        12'h20C,
+        12'h210,
+        12'h214,
+        12'h218,
+        12'h400,
+        12'hFFC
+    };
+    logic [11:0] read_only[] = '{
+        RegId,
+        RegVersion,
+        RegFeatures,
+        RegStatus,
+        RegParityCount,
+        RegVerdictCount0,
+        12'h168,
+        12'h16C,
+        RegCancelsGenerated,
+        RegReportsInvalid,
+        RegReportsUnknown,
+        RegReportsByKind0,
+        12'h1B8,
+        12'h1FC
+    };
+    logic [31:0] value;
+
+    foreach (unmapped[i]) read_expect(unmapped[i], 32'd0, Slverr);
+    foreach (unmapped[i]) write_expect(unmapped[i], $urandom, 4'hF, Slverr);
+    foreach (read_only[i]) write_expect(read_only[i], $urandom, 4'hF, Slverr);
+
+    // unlisted counter offsets read zero
+    for (int offset = 'h16C; offset < 'h180; offset += 4) read_expect(12'(offset), 0, Okay);
+    for (int offset = 'h18C; offset < 'h1A0; offset += 4) read_expect(12'(offset), 0, Okay);
+    for (int offset = 'h1BC; offset < 'h200; offset += 4) read_expect(12'(offset), 0, Okay);
+
+    read_expect(RegId, ExpectedId, Okay);
+    read_expect(RegId + 12'd2, ExpectedId, Okay);
+    read_expect(RegControl, 32'd0, Okay);
+    read_expect(RegCommit, 32'd0, Okay);
+    read_expect(RegTableControl, 32'd0, Okay);
+
+    // read-write registers keep their defined bits only
+    write_ok(RegIrqMask, 32'hFFFF_FFFF);
+    read_expect(RegIrqMask, 32'h0000_0007, Okay);
+    write_ok(RegIrqMask, 32'h0000_0005);
+    read_expect(RegIrqMask, 32'h0000_0005, Okay);
+    write_ok(RegTableIndex, 32'hFFFF_FFFF);
+    read_expect(RegTableIndex, 32'h000F_FFFF, Okay);
+    write_ok(RegParityInject, 32'hFFFF_FEE0);
+    read_expect(RegParityInject, 32'h0000_0000, Okay);
+    write_ok(RegParityInject, 32'h0000_001F);
+    read_expect(RegParityInject, 32'h0000_001F, Okay);
+    write_ok(RegParityInject, 32'h0000_0000);
+    write_ok(RegControl, 32'hFFFF_FFFE);
+    read_expect(RegControl, 32'd0, Okay);
+    write_ok(RegCommit, 32'hFFFF_FFFE);
+    read_value(RegStatus, value);
+    check(!value[StatusActiveBank] && !value[StatusShadowHold], "COMMIT with bit 0 clear");
+
+    // partial strobes have no effect
+    for (int strobe = 0; strobe < 15; strobe++) begin
+      write_expect(RegIrqMask, 32'h0000_0002, 4'(strobe), Slverr);
+      write_expect(RegData0 + 12'h004, 32'hDEAD_0000 + 32'(strobe), 4'(strobe), Slverr);
+    end
+    read_expect(RegIrqMask, 32'h0000_0005, Okay);
+    write_ok(RegIrqMask, 32'd0);
+    write_expect(RegCommit, 32'd1, 4'h7, Slverr);
+    read_value(RegStatus, value);
+    check(!value[StatusActiveBank] && !value[StatusShadowHold], "COMMIT with a partial strobe");
+
+    // staging window
+    for (int w = 0; w < STAGING_WORDS; w++) write_ok(RegData0 + 12'(4 * w), 32'h1111_1111 * w);
+    for (int w = 0; w < STAGING_WORDS; w++) begin
+      read_expect(RegData0 + 12'(4 * w), 32'h1111_1111 * w, Okay);
+    end
+  endtask
+
+  task automatic test_concurrent_access();
+    logic [31:0] expected_words[STAGING_WORDS];
+    int unsigned both_before;
+    for (int w = 0; w < STAGING_WORDS; w++) begin
+      expected_words[w] = $urandom;
+      write_ok(RegData0 + 12'(4 * w), expected_words[w]);
+    end
+    both_before = both_accepted;
+    for (int round = 0; round < 4; round++) begin
+      valid_gap_max  = round;
+      bready_percent = round == 0 ? 100 : 40 + 20 * round;
+      rready_percent = round == 0 ? 100 : 30 + 20 * round;
+      fork
+        begin
+          for (int i = 0; i < 60; i++) begin
+            int w;
+            w = $urandom_range(9, 0);
+            expected_words[w] = $urandom;
+            write_ok(RegData0 + 12'(4 * w), expected_words[w]);
+          end
+        end
+        begin
+          for (int i = 0; i < 60; i++) begin
+            int w;
+            w = $urandom_range(19, 10);
+            if (i % 7 == 0) read_expect(RegVersion, ExpectedVersion, Okay);
+            else if (i % 11 == 0) read_expect(12'h300, 32'd0, Slverr);
+            else read_expect(RegData0 + 12'(4 * w), expected_words[w], Okay);
+          end
+        end
+      join
+    end
+    for (int w = 0; w < STAGING_WORDS; w++)
+      read_expect(RegData0 + 12'(4 * w), expected_words[w], Okay);
+    check(both_accepted > both_before, "no cycle accepted a write and a read together");
+    valid_gap_max  = 2;
+    bready_percent = 70;
+    rready_percent = 70;
+  endtask
+
+  // a request waits while its channel has a response outstanding
+  task automatic test_response_backpressure();
+    int unsigned saved_gap;
+    saved_gap = valid_gap_max;
+    valid_gap_max = 0;
+    bready_percent = 0;
+    rready_percent = 100;
+    repeat (2) @(posedge clk);
+
+    // a second write is presented as soon as the first is accepted
+    s_axil_awaddr  <= RegIrqMask;
+    s_axil_wdata   <= 32'd3;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_awvalid <= 1'b1;
+    s_axil_wvalid  <= 1'b1;
+    do @(posedge clk); while (!s_axil_awready);
+    s_axil_wdata <= 32'd1;
+    repeat (8) begin
+      @(posedge clk);
+      check(!s_axil_awready && s_axil_bvalid, "write accepted while a response waits");
+    end
+    bready_percent = 100;
+    do @(posedge clk); while (!(s_axil_bvalid && s_axil_bready));
+    @(posedge clk);
+    check(s_axil_awready, "write not accepted in the cycle after the response was taken");
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    do @(posedge clk); while (!(s_axil_bvalid && s_axil_bready));
+    read_expect(RegIrqMask, 32'd1, Okay);
+
+    // the same for reads, with the waiting data held
+    rready_percent = 0;
+    repeat (2) @(posedge clk);
+    s_axil_araddr  <= RegId;
+    s_axil_arvalid <= 1'b1;
+    do @(posedge clk); while (!s_axil_arready);
+    s_axil_araddr <= RegVersion;
+    repeat (8) begin
+      @(posedge clk);
+      check(!s_axil_arready && s_axil_rvalid && s_axil_rdata == ExpectedId && s_axil_rresp == Okay,
+            "read accepted while a response waits, or its data changed");
+    end
+    rready_percent = 100;
+    do @(posedge clk); while (!(s_axil_rvalid && s_axil_rready));
+    @(posedge clk);
+    check(s_axil_arready, "read not accepted in the cycle after the response was taken");
+    s_axil_arvalid <= 1'b0;
+    do @(posedge clk); while (!(s_axil_rvalid && s_axil_rready));
+    check(s_axil_rdata == ExpectedVersion && s_axil_rresp == Okay, "second read data");
+
+    write_ok(RegIrqMask, 32'd0);
+    valid_gap_max  = saved_gap;
+    bready_percent = 70;
+    rready_percent = 70;
+  endtask
+
+  task automatic test_command_errors();
+    logic [31:0] value;
+    int entries;
+    // absent and unknown tables
+    int absent[] = '{7, 8, 9, 10, 11, 12, 14, 15, 31};
+    foreach (absent[i]) begin
+      table_command(absent[i], 0, 1'b0, 1'b0, Slverr);
+      table_command(absent[i], 0, 1'b1, 1'b0, Slverr);
+    end
+    read_value(RegStatus, value);
+    check(!value[StatusTableBusy], "TABLE_BUSY after refused commands");
+
+    // index range of every table
+    for (int table_id = 0; table_id < 7; table_id++) begin
+      entries = table_entries(table_id);
+      table_command(table_id, entries, 1'b0, 1'b0, Slverr);
+      table_command(table_id, 'hFFFFF, 1'b0, 1'b0, Slverr);
+      table_command(table_id, entries - 1, 1'b0, 1'b0, Okay);
+      wait_idle();
+      table_command(table_id, 0, 1'b0, 1'b1, Okay);
+      wait_idle();
+    end
+
+    // a command while another is in flight
+    owner_delay_min = 40;
+    owner_delay_max = 40;
+    table_command(5, 3, 1'b0, 1'b0, Okay);
+    read_value(RegStatus, value);
+    check(value[StatusTableBusy], "TABLE_BUSY during a slow access");
+    table_command(0, 1, 1'b0, 1'b0, Slverr);
+    table_command(4, 1, 1'b1, 1'b0, Slverr);
+    wait_idle();
+    owner_delay_min = 0;
+    owner_delay_max = OwnerDelayMax;
+    table_command(0, 1, 1'b0, 1'b0, Okay);
+    wait_idle();
+  endtask
+
+  task automatic test_flop_tables();
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int table_id = 0; table_id < 4; table_id++) begin
+        for (int index = 0; index < table_entries(table_id); index++) begin
+          table_write(table_id, index, random_words(), 1'b0);
+        end
+      end
+      for (int table_id = 0; table_id < 4; table_id++) begin
+        for (int index = 0; index < table_entries(table_id); index++) begin
+          table_read_check(table_id, index, 1'b0);
+          if (index % 5 == 0) table_read_check(table_id, index, 1'b1);
+        end
+      end
+      check_read_ports(1'b0);
+      check_read_ports(1'b1);
+      commit_checked();
+      wait_hold_end();
+    end
+    for (int table_id = 0; table_id < 4; table_id++) begin
+      for (int index = 0; index < table_entries(table_id); index += 3) begin
+        table_read_check(table_id, index, 1'b0);
+        table_read_check(table_id, index, 1'b1);
+      end
+    end
+  endtask
+
+  task automatic test_owner_tables();
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int table_id = 4; table_id < 7; table_id++) begin
+        for (int i = 0; i < 12; i++) begin
+          int index;
+          index = i < 2 ? (i == 0 ? 0 : table_entries(table_id) - 1) :
+              $urandom_range(table_entries(table_id) - 1, 0);
+          table_write(table_id, index, random_words(), 1'b0);
+          table_read_check(table_id, index, 1'b0);
+          table_read_check(table_id, index, 1'b1);
+        end
+      end
+      commit_checked();
+      wait_hold_end();
+    end
+  endtask
+
+  // banked writes wait for the shadow hold, other tables do not
+  task automatic test_shadow_hold();
+    longint unsigned w;
+    longint unsigned start;
+    longint unsigned changed;
+    logic bank;
+    words_t words;
+    template_t previous_entry;
+    logic [31:0] value;
+    int owner_before;
+
+    current_bank(bank);
+    words = random_words();
+    stage_words(words);
+    write_ok(RegTableIndex, 32'd5);
+    commit(w);
+    // after the flip the old active bank is the shadow bank
+    order_templates.bank <= bank;
+    @(posedge clk);
+    previous_entry = order_templates.entry[5];
+    write_ok(RegTableControl, {19'd0, 5'd0, 6'd0, 1'b0, 1'b1});
+    start = last_write_cycle;
+    read_value(RegStatus, value);
+    check(value[StatusTableBusy] && value[StatusShadowHold], "busy and hold after a held write");
+    changed = 0;
+    while (cycle < w + longint'(SHADOW_HOLD_CYCLES) + 8) begin
+      @(posedge clk);
+      if (changed == 0 && order_templates.entry[5] !== previous_entry) changed = cycle;
+    end
+    check(changed == w + longint'(SHADOW_HOLD_CYCLES) + 2, $sformatf(
+          "held template write seen in cycle w + %0d (started in w + %0d)", changed - w, start - w
+          ));
+    model_set(0, bank, 5, words, 1'b0);
+    wait_idle();
+    table_read_check(0, 5, 1'b0);
+
+    // a banked table of the owner is held too
+    current_bank(bank);
+    words = random_words();
+    stage_words(words);
+    write_ok(RegTableIndex, 32'd2);
+    owner_before = owner_requests;
+    commit(w);
+    write_ok(RegTableControl, {19'd0, 5'd5, 6'd0, 1'b0, 1'b1});
+    while (owner_requests == owner_before) @(posedge clk);
+    check(
+        cycle >= w + longint'(SHADOW_HOLD_CYCLES) + 2
+          && cycle <= w + longint'(SHADOW_HOLD_CYCLES) + 4,
+        $sformatf("held account-config write reached the owner in cycle w + %0d", cycle - w));
+    model_set(5, bank, 2, words, 1'b0);
+    wait_idle();
+    table_read_check(5, 2, 1'b0);
+    wait_hold_end();
+
+    // the reference-price table is not banked and is written at once
+    owner_delay_max = 0;
+    words = random_words();
+    stage_words(words);
+    write_ok(RegTableIndex, 32'd9);
+    owner_before = owner_requests;
+    commit(w);
+    write_ok(RegTableControl, {19'd0, 5'd6, 6'd0, 1'b0, 1'b1});
+    while (owner_requests == owner_before) @(posedge clk);
+    check(cycle < w + longint'(SHADOW_HOLD_CYCLES),
+          "reference-price write held by the shadow hold");
+    model_set(6, 1'b0, 9, words, 1'b0);
+    wait_idle();
+    owner_delay_max = OwnerDelayMax;
+    table_read_check(6, 9, 1'b0);
+    wait_hold_end();
+  endtask
+
+  task automatic test_parity();
+    logic [31:0] value;
+    logic armed;
+    words_t words;
+    int first_index;
+
+    write_ok(RegParityLog, 32'd0);
+    write_ok(RegIrqStatus, 32'h7);
+    write_ok(RegIrqMask, 32'd0);
+    write_ok(RegControl, 32'd1);
+    clear_expected_counters();
+    expect_log(1'b0, 0, 0, "cleared log");
+
+    // every flop table, injected write then read
+    first_index = 0;
+    for (int table_id = 0; table_id < 4; table_id++) begin
+      int index;
+      index = $urandom_range(table_entries(table_id) - 1, 0);
+      write_ok(RegParityInject, 32'h100 | 32'(table_id));
+      inject_armed(armed);
+      check(armed, "PARITY_INJECT.ARM after arming");
+      table_write((table_id + 1) % 4, 0, random_words(), 1'b0);
+      inject_armed(armed);
+      check(armed, $sformatf("ARM lost on a write to another table (armed for %0d)", table_id));
+      table_write(table_id, index, random_words(), 1'b1);
+      inject_armed(armed);
+      check(!armed, $sformatf("ARM still set after a write to table %0d", table_id));
+      check_read_ports(1'b0);
+      check_read_ports(1'b1);
+      table_read_check(table_id, index, 1'b0);
+      if (table_id == 0) begin
+        first_index = index;
+        expect_log(1'b1, 0, index, "first host parity event");
+        read_expect(RegIrqStatus, 32'd1, Okay);
+        check(!irq, "irq with the mask clear");
+        write_ok(RegIrqMask, 32'd1);
+        @(posedge clk);
+        check(irq, "irq with the parity bit enabled");
+        write_ok(RegIrqMask, 32'd6);
+        @(posedge clk);
+        check(!irq, "irq with only other bits enabled");
+        write_ok(RegIrqMask, 32'd1);
+        write_ok(RegIrqStatus, 32'd6);
+        read_expect(RegIrqStatus, 32'd1, Okay);
+        write_ok(RegIrqStatus, 32'd1);
+        read_expect(RegIrqStatus, 32'd0, Okay);
+        @(posedge clk);
+        check(!irq, "irq after IRQ_STATUS cleared");
+      end else begin
+        expect_log(1'b1, 0, first_index, "log keeps the first event");
+      end
+      // a good read clears TABLE_PARITY
+      table_read_check((table_id + 1) % 4, 0, 1'b0);
+      table_write(table_id, index, random_words(), 1'b0);
+      table_read_check(table_id, index, 1'b0);
+    end
+    read_expect(RegIrqStatus, 32'd0, Okay);
+    check(!irq, "irq after events that were not logged");
+
+    // tables of the owner carry inject with the request
+    for (int table_id = 4; table_id < 7; table_id++) begin
+      int index;
+      index = $urandom_range(table_entries(table_id) - 1, 0);
+      write_ok(RegParityLog, 32'hFFFF_FFFF);
+      write_ok(RegParityInject, 32'h100 | 32'(table_id));
+      table_write(table_id, index, random_words(), 1'b1);
+      inject_armed(armed);
+      check(!armed, $sformatf("ARM still set after a write to table %0d", table_id));
+      table_read_check(table_id, index, 1'b0);
+      expect_log(1'b1, table_id, index, "owner table parity event");
+      table_write(table_id, index, random_words(), 1'b0);
+      table_read_check(table_id, index, 1'b0);
+    end
+    read_expect(RegIrqStatus, 32'd1, Okay);
+    check(irq, "irq after an owner-table parity event");
+    write_ok(RegIrqStatus, 32'd1);
+
+    // order-side events in consecutive cycles
+    write_ok(RegParityLog, 32'd0);
+    order_parity.event_valid <= 1'b1;
+    order_parity.table_id    <= TABLE_INSTRUMENT_CONFIG;
+    order_parity.index       <= 20'd17;
+    @(posedge clk);
+    order_parity.table_id <= TABLE_ACCOUNT_CONFIG;
+    order_parity.index    <= 20'd3;
+    @(posedge clk);
+    order_parity.event_valid <= 1'b0;
+    expected_parity_count += 2;
+    repeat (3) @(posedge clk);
+    expect_log(1'b1, 4, 17, "first of two order events");
+    read_value(RegParityCount, value);
+    check(value == expected_parity_count, $sformatf(
+          "PARITY_COUNT %0d after order events, expected %0d", value, expected_parity_count));
+
+    // report events, template before session
+    write_ok(RegParityLog, 32'd0);
+    drive_report(int'(REPORT_FILL), 1'b1, 1'b1, 1'b1, 11, 40);
+    repeat (3) @(posedge clk);
+    expect_log(1'b1, 1, 11, "report with both parity errors");
+    write_ok(RegParityLog, 32'd0);
+    drive_report(int'(REPORT_CANCEL), 1'b1, 1'b0, 1'b1, 2, 63);
+    repeat (3) @(posedge clk);
+    expect_log(1'b1, 2, 63, "report with a session parity error");
+    write_ok(RegParityLog, 32'd0);
+    drive_report(int'(REPORT_NEW_ACK), 1'b0, 1'b0, 1'b0, 4, 5);
+    repeat (3) @(posedge clk);
+    expect_log(1'b0, 0, 0, "report without parity errors");
+    read_value(RegParityCount, value);
+    check(value == expected_parity_count, $sformatf(
+          "PARITY_COUNT %0d after report events, expected %0d", value, expected_parity_count));
+
+    // an order event, a report event and a host read event in one cycle
+    words = random_words();
+    write_ok(RegParityInject, 32'h102);
+    table_write(2, 7, words, 1'b1);
+    write_ok(RegTableIndex, 32'd7);
+    write_ok(RegParityLog, 32'd0);
+    report_record.key_valid             <= 1'b1;
+    report_record.template_parity_error <= 1'b0;
+    report_record.session_parity_error  <= 1'b1;
+    report_record.session               <= 6'd44;
+    report_record.template_index        <= 4'd0;
+    @(posedge clk);
+    report_record.key_valid <= 1'b0;
+    fork
+      write_ok(RegTableControl, {19'd0, 5'd2, 6'd0, 1'b0, 1'b0});
+      begin
+        // the host event of a flop-table read is raised two cycles after TABLE_CONTROL
+        do @(posedge clk); while (!s_axil_awready);
+        @(posedge clk);
+        report_record.price_valid    <= 1'b1;
+        report_record.report_invalid <= 1'b1;
+        order_parity.event_valid     <= 1'b1;
+        order_parity.table_id        <= TABLE_REFERENCE_PRICE;
+        order_parity.index           <= 20'd30;
+        @(posedge clk);
+        check(u_dut.host_parity_event && u_dut.order_parity_hit && u_dut.report_parity_hit,
+              "the three parity events are not in one cycle");
+        report_record.price_valid <= 1'b0;
+        order_parity.event_valid  <= 1'b0;
+      end
+    join
+    expected_reports_invalid++;
+    expected_parity_count += 3;
+    wait_idle();
+    read_value(RegParityCount, value);
+    check(value == expected_parity_count, $sformatf(
+          "PARITY_COUNT %0d after simultaneous events, expected %0d", value, expected_parity_count
+          ));
+    expect_log(1'b1, 6, 30, "simultaneous events");
+    read_value(RegStatus, value);
+    check(value[StatusTableParity], "TABLE_PARITY after a bad session read");
+    table_write(2, 7, random_words(), 1'b0);
+
+    // PARITY_INJECT for an absent table stays armed
+    write_ok(RegParityInject, 32'h109);
+    table_write(4, 1, random_words(), 1'b0);
+    read_expect(RegParityInject, 32'h109, Okay);
+    write_ok(RegParityInject, 32'd0);
+    read_expect(RegParityInject, 32'd0, Okay);
+  endtask
+
+  task automatic test_counters();
+    logic [31:0] value;
+    int next_report;
+    clear_expected_counters();
+    write_ok(RegControl, 32'd1);
+    repeat (2) @(posedge clk);
+    check_counters("after clear");
+
+    next_report = 0;
+    for (int step = 0; step < 3000; step++) begin
+      if ($urandom_range(2, 0) == 0) begin
+        drive_verdict($urandom_range(NUM_REASONS - 1, 0));
+      end else if (step >= next_report && $urandom_range(3, 0) == 0) begin
+        fork
+          drive_report($urandom_range(NUM_REPORT_KINDS - 1, 0), 1'($urandom_range(3, 0) == 0),
+                       1'($urandom_range(15, 0) == 0), 1'($urandom_range(15, 0) == 0),
+                       $urandom_range(15, 0), $urandom_range(63, 0));
+          begin
+            // verdicts keep arriving while the report is in flight
+            for (int i = 0; i < MUL_SAT_LATENCY + 1; i++) begin
+              if ($urandom_range(1, 0) == 0) drive_verdict($urandom_range(NUM_REASONS - 1, 0));
+              else @(posedge clk);
+            end
+          end
+        join
+        next_report = step + 1;
+      end else begin
+        @(posedge clk);
+      end
+    end
+    while (verdict_pending.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    check_counters("after traffic");
+
+    // every reason at least once, back to back
+    for (int r = 0; r < NUM_REASONS; r++) drive_verdict(r);
+    while (verdict_pending.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    check_counters("after every reason");
+
+    write_expect(RegControl, 32'd1, 4'hE, Slverr);
+    read_value(RegVerdictCount0, value);
+    check(value == expected_verdicts[0], "COUNTER_CLEAR with a partial strobe");
+    write_ok(RegControl, 32'd1);
+    clear_expected_counters();
+    check_counters("after second clear");
+  endtask
+
+  task automatic test_final_reset();
+    logic [31:0] value;
+    // reset with irq high and a read response waiting
+    write_ok(RegIrqMask, 32'd7);
+    write_ok(RegParityLog, 32'd0);
+    order_parity.event_valid <= 1'b1;
+    order_parity.table_id    <= TABLE_ACCOUNT_CONFIG;
+    order_parity.index       <= 20'd1;
+    @(posedge clk);
+    order_parity.event_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    check(irq, "irq before reset");
+    rready_percent = 0;
+    repeat (2) @(posedge clk);
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= RegId;
+    do @(posedge clk); while (!s_axil_arready);
+    s_axil_arvalid <= 1'b0;
+    @(posedge clk);
+    check(s_axil_rvalid, "read response waiting before reset");
+    apply_reset(4);
+    rready_percent = 70;
+    read_expect(RegIrqMask, 32'd0, Okay);
+    read_expect(RegParityCount, 32'd0, Okay);
+    read_expect(RegParityLog, 32'd0, Okay);
+    read_expect(RegTableIndex, 32'd0, Okay);
+    read_value(RegStatus, value);
+    check(value == 32'd0, $sformatf("STATUS after the second reset %08h", value));
+    for (int w = 0; w < STAGING_WORDS; w++) read_expect(RegData0 + 12'(4 * w), 32'd0, Okay);
+    check_read_ports(1'b0);
+    check_read_ports(1'b1);
+    while (!status.ports_ready) @(posedge clk);
+    check(init_pulses == 2, $sformatf("init_start pulses %0d after two resets", init_pulses));
+    check_counters("after the second reset");
+  endtask
+
+  initial begin
+    int unsigned seed;
+
+    seed = DefaultSeed;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("control: seed %0d", seed);
+
+    cycle = 0;
+    rst_n = 1'b0;
+    s_axil_awvalid = 1'b0;
+    s_axil_awaddr = '0;
+    s_axil_awprot = '0;
+    s_axil_wvalid = 1'b0;
+    s_axil_wdata = '0;
+    s_axil_wstrb = '0;
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr = '0;
+    s_axil_arprot = '0;
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+    bready_percent = 100;
+    rready_percent = 100;
+    valid_gap_max = 0;
+    owner_delay_max = OwnerDelayMax;
+    owner_delay_min = 0;
+
+    order_templates.bank = 1'b0;
+    report_templates.bank = 1'b0;
+    order_session.bank = 1'b0;
+    order_session.session = '0;
+    report_session.bank = 1'b0;
+    report_session.session = '0;
+    order_parity.event_valid = 1'b0;
+    order_parity.table_id = TABLE_ORDER_TEMPLATE;
+    order_parity.index = '0;
+    verdict.valid = 1'b0;
+    verdict.release_message = 1'b0;
+    verdict.reason = REASON_NONE;
+    verdict.session = '0;
+    verdict.timestamp = '0;
+    verdict.matched = 1'b0;
+    verdict.template_index = '0;
+    verdict.kind = '0;
+    verdict.byte_count = '0;
+    verdict.clordid = '0;
+    verdict.account = '0;
+    verdict.instrument = '0;
+    verdict.side = SIDE_BUY;
+    verdict.quantity = '0;
+    verdict.price = '0;
+    report_record.key_valid = 1'b0;
+    report_record.session = '0;
+    report_record.timestamp = '0;
+    report_record.bank = 1'b0;
+    report_record.matched = 1'b0;
+    report_record.template_index = '0;
+    report_record.kind = '0;
+    report_record.template_parity_error = 1'b0;
+    report_record.session_parity_error = 1'b0;
+    report_record.session_enable = 1'b0;
+    report_record.layout = '0;
+    report_record.truncated = 1'b0;
+    report_record.min_length = '0;
+    report_record.max_length = '0;
+    report_record.length_present = 1'b0;
+    report_record.length_value = '0;
+    report_record.present = '0;
+    report_record.account = '0;
+    report_record.account_in_range = 1'b0;
+    report_record.instrument = '0;
+    report_record.instrument_in_range = 1'b0;
+    report_record.clordid = '0;
+    report_record.side = SIDE_BUY;
+    report_record.side_valid = 1'b0;
+    report_record.quantity = '0;
+    report_record.quantity_valid = 1'b0;
+    report_record.locate = 1'b0;
+    report_record.price_valid = 1'b0;
+    report_record.price = '0;
+    report_record.price_saturated = 1'b0;
+    report_record.report_invalid = 1'b0;
+
+    test_reset_and_init();
+    $display("control: reset and init done, %0d checks failed", failed);
+    test_register_map();
+    $display("control: register map done, %0d checks failed", failed);
+    valid_gap_max  = 2;
+    bready_percent = 70;
+    rready_percent = 70;
+    test_concurrent_access();
+    $display("control: concurrent access done, %0d checks failed", failed);
+    test_response_backpressure();
+    $display("control: response backpressure done, %0d checks failed", failed);
+    test_command_errors();
+    $display("control: command errors done, %0d checks failed", failed);
+    test_flop_tables();
+    $display("control: flop tables done, %0d checks failed", failed);
+    test_owner_tables();
+    $display("control: owner tables done, %0d checks failed", failed);
+    test_shadow_hold();
+    $display("control: shadow hold done, %0d checks failed", failed);
+    test_parity();
+    $display("control: parity done, %0d checks failed", failed);
+    test_counters();
+    $display("control: counters done, %0d checks failed", failed);
+    test_final_reset();
+    $display("control: final reset done, %0d checks failed", failed);
+
+    check(bank_flips > 0, "the active bank never changed");
+    check(owner_injects >= 3, $sformatf("owner saw %0d injected writes", owner_injects));
+    $display("control: %0d cycles, %0d bank flips, %0d owner requests, %0d simultaneous accepts",
+             cycle, bank_flips, owner_requests, both_accepted);
+    $display("control: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #2ms;
+    $display("control: time-out at cycle %0d", cycle);
+    $display("TEST FAILED");
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,161 @@
+module ptg_control_chk
+  import ptg_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           commit_write,
+    input logic                           active_bank,
+    input logic                           shadow_hold,
+    input logic                           banked_write,
+    input logic                           init_start,
+    input logic                           init_done,
+    input logic                           ports_ready,
+    input logic                           command_valid,
+    input logic                           table_busy,
+    input logic                           request,
+    input logic                           request_write,
+    input logic                           request_inject,
+    input logic                           request_bank,
+    input table_e                         request_table,
+    input logic   [TABLE_INDEX_WIDTH-1:0] request_index,
+    input logic   [    STAGING_WIDTH-1:0] request_data,
+    input logic                           ack,
+    input logic                           log_valid,
+    input logic                           parity_log_write,
+    input logic                           inject_arm,
+    input logic                           inject_taken,
+    input logic                           parity_inject_write,
+    input logic                           irq
+);
+
+  // banks
+  bank_flips_on_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      active_bank
+  ) |-> $past(
+      commit_write, HOST_VISIBLE_DELAY
+  ));
+
+  commit_flips_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_write |-> ##HOST_VISIBLE_DELAY $changed(
+      active_bank
+  ));
+
+  hold_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_write |=> shadow_hold [* SHADOW_HOLD_CYCLES]);
+
+  // cycles since the last commit, saturating
+  int since_commit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_commit <= SHADOW_HOLD_CYCLES + 2;
+    else if (commit_write) since_commit <= 1;
+    else if (since_commit <= SHADOW_HOLD_CYCLES + 1) since_commit <= since_commit + 1;
+  end
+
+  hold_only_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_hold |-> since_commit <= SHADOW_HOLD_CYCLES);
+
+  hold_ends_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      shadow_hold
+  ) |-> since_commit == SHADOW_HOLD_CYCLES + 1);
+
+  no_banked_write_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_write |=> !banked_write [* SHADOW_HOLD_CYCLES]);
+
+  // init
+  // rst_n history, so that the start pulse can be placed against the end of reset
+  logic [1:0] reset_history;
+
+  always_ff @(posedge clk) reset_history <= {reset_history[0], rst_n};
+
+  init_start_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) init_start |-> reset_history == 2'b01);
+
+  init_start_once :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_history == 2'b01 |-> init_start);
+
+  ready_after_init_done :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ports_ready) |-> $past(init_done));
+
+  ready_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) ports_ready |=> ports_ready);
+
+  ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !ports_ready);
+
+  // table access
+  busy_after_command :
+  assert property (@(posedge clk) disable iff (!rst_n) command_valid |=> table_busy);
+
+  request_only_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) request |-> table_busy);
+
+  request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) request && !ack |=> request && $stable(
+      request_write
+  ) && $stable(
+      request_inject
+  ) && $stable(
+      request_bank
+  ) && $stable(
+      request_table
+  ) && $stable(
+      request_index
+  ) && $stable(
+      request_data
+  ));
+
+  ack_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) ack |-> request);
+
+  // parity log and injection
+  log_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_valid && !parity_log_write |=> log_valid);
+
+  arm_cleared_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      inject_arm
+  ) |-> $past(
+      inject_taken || parity_inject_write
+  ));
+
+  irq_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq);
+
+endmodule
+
+bind ptg_control ptg_control_chk u_ptg_control_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .commit_write(commit_write),
+    .active_bank(active_bank_q),
+    .shadow_hold(shadow_hold),
+    .banked_write       (u_table_access.execute && u_table_access.access_write
+        && u_table_access.access_banked),
+    .init_start(init_start_q),
+    .init_done(lookup_ctrl.init_done),
+    .ports_ready(ports_ready_q),
+    .command_valid(command_valid),
+    .table_busy(table_busy),
+    .request(lookup_table.request),
+    .request_write(lookup_table.write),
+    .request_inject(lookup_table.inject),
+    .request_bank(lookup_table.bank),
+    .request_table(lookup_table.table_id),
+    .request_index(lookup_table.index),
+    .request_data(lookup_table.write_data),
+    .ack(lookup_table.ack),
+    .log_valid(log_valid),
+    .parity_log_write(parity_log_write),
+    .inject_arm(inject_arm_q),
+    .inject_taken(inject_taken),
+    .parity_inject_write(parity_inject_write),
+    .irq(irq)
+);

@@ -1,0 +1,518 @@
+module ptg_control
+  import ptg_pkg::*;
+#(
+    parameter bit MASS_CANCEL_EN  = 1'b1,
+    parameter bit AUDIT_EN        = 1'b1,
+    parameter bit RATIO_EN        = 1'b1,
+    parameter int NUM_ACCOUNTS    = DEFAULT_ACCOUNTS,
+    parameter int NUM_INSTRUMENTS = DEFAULT_INSTRUMENTS,
+    parameter int NUM_ORDERS      = DEFAULT_ORDERS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // host
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [11:0] s_axil_awaddr,
+    input  logic [ 2:0] s_axil_awprot,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    output logic [ 1:0] s_axil_bresp,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    input  logic [11:0] s_axil_araddr,
+    input  logic [ 2:0] s_axil_arprot,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+    output logic        irq,
+
+    ptg_status_if.control      status,
+    ptg_template_if.table_side order_templates,
+    ptg_template_if.table_side report_templates,
+    ptg_session_if.table_side  order_session,
+    ptg_session_if.table_side  report_session,
+    ptg_ctrl_if.control        lookup_ctrl,
+    ptg_table_if.host          lookup_table,
+    ptg_parity_if.sink         order_parity,
+    ptg_verdict_if.sink        verdict,
+    ptg_record_if.sink         report_record
+);
+
+  typedef logic [11:0] address_t;
+
+  // register offsets
+  localparam address_t OffsetId = 12'h000;
+  localparam address_t OffsetVersion = 12'h004;
+  localparam address_t OffsetFeatures = 12'h008;
+  localparam address_t OffsetControl = 12'h010;
+  localparam address_t OffsetStatus = 12'h014;
+  localparam address_t OffsetCommit = 12'h018;
+  localparam address_t OffsetIrqStatus = 12'h020;
+  localparam address_t OffsetIrqMask = 12'h024;
+  localparam address_t OffsetParityCount = 12'h030;
+  localparam address_t OffsetParityLog = 12'h034;
+  localparam address_t OffsetParityInject = 12'h038;
+  localparam address_t OffsetTableControl = 12'h040;
+  localparam address_t OffsetTableIndex = 12'h044;
+  localparam address_t OffsetData = 12'h080;
+  localparam address_t OffsetCounters = 12'h100;
+  localparam address_t OffsetVerdictCount = 12'h100;
+  localparam address_t OffsetReportsInvalid = 12'h184;
+  localparam address_t OffsetReportsByKind = 12'h1A0;
+
+  localparam logic [31:0] IdValue = 32'h5054_4731;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] FeaturesValue = {
+    3'd0,
+    5'($clog2(NUM_ORDERS)),
+    3'd0,
+    5'($clog2(NUM_INSTRUMENTS)),
+    3'd0,
+    5'($clog2(NUM_ACCOUNTS)),
+    5'd0,
+    RATIO_EN,
+    AUDIT_EN,
+    MASS_CANCEL_EN
+  };
+
+  localparam int HoldWidth = $clog2(SHADOW_HOLD_CYCLES + 1);
+  localparam int IrqBits = 3;
+
+  function automatic logic in_staging(input address_t address);
+    return address >= OffsetData && address < OffsetData + address_t'(4 * STAGING_WORDS);
+  endfunction
+
+  // host interface
+  logic write_valid;
+  address_t write_address;
+  logic [31:0] write_data;
+  logic [3:0] write_strobe;
+  logic write_error;
+  address_t read_address;
+  logic [31:0] read_data;
+  logic read_error;
+
+  ptg_axil u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .write_valid   (write_valid),
+      .write_address (write_address),
+      .write_data    (write_data),
+      .write_strobe  (write_strobe),
+      .write_error   (write_error),
+      .read_address  (read_address),
+      .read_data     (read_data),
+      .read_error    (read_error)
+  );
+
+  // write decode
+  logic write_writable;
+  logic write_enable;
+  logic command_error;
+
+  always_comb begin
+    case (write_address)
+      OffsetControl,
+      OffsetCommit,
+      OffsetIrqStatus,
+      OffsetIrqMask,
+      OffsetParityLog,
+      OffsetParityInject,
+      OffsetTableControl,
+      OffsetTableIndex:
+      write_writable = 1'b1;
+      default: write_writable = in_staging(write_address);
+    endcase
+  end
+
+  assign write_error = write_strobe != 4'hF || !write_writable
+      || (write_address == OffsetTableControl && command_error);
+  assign write_enable = write_valid && !write_error;
+
+  logic counter_clear;
+  logic commit_write;
+  logic irq_status_write;
+  logic irq_mask_write;
+  logic parity_log_write;
+  logic parity_inject_write;
+  logic command_valid;
+  logic index_write;
+  logic data_write;
+  logic [4:0] data_word;
+
+  assign counter_clear = write_enable && write_address == OffsetControl && write_data[0];
+  assign commit_write = write_enable && write_address == OffsetCommit && write_data[0];
+  assign irq_status_write = write_enable && write_address == OffsetIrqStatus;
+  assign irq_mask_write = write_enable && write_address == OffsetIrqMask;
+  assign parity_log_write = write_enable && write_address == OffsetParityLog;
+  assign parity_inject_write = write_enable && write_address == OffsetParityInject;
+  assign command_valid = write_enable && write_address == OffsetTableControl;
+  assign index_write = write_enable && write_address == OffsetTableIndex;
+  assign data_write = write_enable && in_staging(write_address);
+  assign data_word = 5'((write_address - OffsetData) >> 2);
+
+  // init sweep start and port readiness
+  logic init_pending;
+  logic init_start_q;
+  logic ports_ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_pending  <= 1'b1;
+      init_start_q  <= 1'b0;
+      ports_ready_q <= 1'b0;
+    end else begin
+      init_pending  <= 1'b0;
+      init_start_q  <= init_pending;
+      ports_ready_q <= ports_ready_q || lookup_ctrl.init_done;
+    end
+  end
+
+  assign lookup_ctrl.init_start = init_start_q;
+  assign status.ports_ready = ports_ready_q;
+
+  // bank commit: a commit written in cycle w is seen by a first beat in w + 4
+  logic [HOST_VISIBLE_DELAY-2:0] commit_pipe;
+  logic active_bank_q;
+  logic [HoldWidth-1:0] hold_count;
+  logic shadow_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_pipe   <= '0;
+      active_bank_q <= 1'b0;
+      hold_count    <= '0;
+    end else begin
+      commit_pipe <= {commit_pipe[HOST_VISIBLE_DELAY-3:0], commit_write};
+      if (commit_pipe[HOST_VISIBLE_DELAY-2]) begin
+        active_bank_q <= !active_bank_q;
+      end
+      if (commit_write) begin
+        hold_count <= HoldWidth'(SHADOW_HOLD_CYCLES);
+      end else if (hold_count != '0) begin
+        hold_count <= hold_count - 1'b1;
+      end
+    end
+  end
+
+  assign shadow_hold = hold_count != '0;
+  assign status.active_bank = active_bank_q;
+
+  // tables
+  logic [TABLE_INDEX_WIDTH-1:0] table_index;
+  logic [STAGING_WIDTH-1:0] staging;
+  logic table_busy;
+  logic table_parity;
+  logic inject_arm;
+  logic [4:0] inject_table;
+  logic inject_taken;
+  logic host_parity_event;
+  table_e host_parity_table;
+  logic [TABLE_INDEX_WIDTH-1:0] host_parity_index;
+
+  ptg_table_access #(
+      .NUM_ACCOUNTS   (NUM_ACCOUNTS),
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+  ) u_table_access (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (ports_ready_q),
+      .active_bank     (active_bank_q),
+      .shadow_hold     (shadow_hold),
+      .command_valid   (command_valid),
+      .command_write   (write_data[0]),
+      .command_active  (write_data[1]),
+      .command_table   (write_data[12:8]),
+      .command_error   (command_error),
+      .index_write     (index_write),
+      .data_write      (data_write),
+      .data_word       (data_word),
+      .write_value     (write_data),
+      .table_index     (table_index),
+      .staging         (staging),
+      .busy            (table_busy),
+      .table_parity    (table_parity),
+      .inject_arm      (inject_arm),
+      .inject_table    (inject_table),
+      .inject_taken    (inject_taken),
+      .parity_event    (host_parity_event),
+      .parity_table    (host_parity_table),
+      .parity_index    (host_parity_index),
+      .order_templates (order_templates),
+      .report_templates(report_templates),
+      .order_session   (order_session),
+      .report_session  (report_session),
+      .lookup_table    (lookup_table)
+  );
+
+  // report fields are taken with the keys and used when the report's price is valid
+  logic [2:0] report_kind;
+  logic [TEMPLATE_INDEX_WIDTH-1:0] report_template_index;
+  logic [SESSION_WIDTH-1:0] report_session_id;
+  logic report_template_parity_error;
+  logic report_session_parity_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_kind                  <= '0;
+      report_template_index        <= '0;
+      report_session_id            <= '0;
+      report_template_parity_error <= 1'b0;
+      report_session_parity_error  <= 1'b0;
+    end else if (report_record.key_valid) begin
+      report_kind                  <= report_record.kind;
+      report_template_index        <= report_record.template_index;
+      report_session_id            <= report_record.session;
+      report_template_parity_error <= report_record.template_parity_error;
+      report_session_parity_error  <= report_record.session_parity_error;
+    end else if (report_record.price_valid) begin
+      report_template_parity_error <= 1'b0;
+      report_session_parity_error  <= 1'b0;
+    end
+  end
+
+  // parity events, first by source: order, report, host read
+  logic order_parity_hit;
+  logic report_parity_hit;
+  logic first_valid;
+  table_e first_table;
+  logic [TABLE_INDEX_WIDTH-1:0] first_index;
+
+  assign order_parity_hit = order_parity.event_valid;
+  assign report_parity_hit = report_record.price_valid
+      && (report_template_parity_error || report_session_parity_error);
+
+  always_comb begin
+    first_valid = 1'b1;
+    first_table = host_parity_table;
+    first_index = host_parity_index;
+    if (order_parity_hit) begin
+      first_table = order_parity.table_id;
+      first_index = order_parity.index;
+    end else if (report_parity_hit) begin
+      first_table = report_template_parity_error ? TABLE_REPORT_TEMPLATE : TABLE_SESSION_CONFIG;
+      first_index = report_template_parity_error ? TABLE_INDEX_WIDTH'(report_template_index)
+          : TABLE_INDEX_WIDTH'(report_session_id);
+    end else if (!host_parity_event) begin
+      first_valid = 1'b0;
+    end
+  end
+
+  logic [1:0] parity_add_q;
+  logic first_valid_q;
+  table_e first_table_q;
+  logic [TABLE_INDEX_WIDTH-1:0] first_index_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parity_add_q  <= '0;
+      first_valid_q <= 1'b0;
+      first_table_q <= TABLE_ORDER_TEMPLATE;
+      first_index_q <= '0;
+    end else begin
+      parity_add_q  <= 2'(order_parity_hit) + 2'(report_parity_hit) + 2'(host_parity_event);
+      first_valid_q <= first_valid;
+      first_table_q <= first_table;
+      first_index_q <= first_index;
+    end
+  end
+
+  // parity count and log
+  logic [31:0] parity_count;
+  logic log_valid;
+  table_e log_table;
+  logic [TABLE_INDEX_WIDTH-1:0] log_index;
+  logic parity_logged;
+
+  assign parity_logged = first_valid_q && !log_valid && !parity_log_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parity_count <= '0;
+    end else if (counter_clear) begin
+      parity_count <= '0;
+    end else begin
+      parity_count <= parity_count + 32'(parity_add_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_valid <= 1'b0;
+      log_table <= TABLE_ORDER_TEMPLATE;
+      log_index <= '0;
+    end else if (parity_log_write) begin
+      log_valid <= 1'b0;
+      log_table <= TABLE_ORDER_TEMPLATE;
+      log_index <= '0;
+    end else if (parity_logged) begin
+      log_valid <= 1'b1;
+      log_table <= first_table_q;
+      log_index <= first_index_q;
+    end
+  end
+
+  // parity injection
+  logic [4:0] inject_table_q;
+  logic inject_arm_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_table_q <= '0;
+      inject_arm_q   <= 1'b0;
+    end else if (parity_inject_write) begin
+      inject_table_q <= write_data[4:0];
+      inject_arm_q   <= write_data[8];
+    end else if (inject_taken) begin
+      inject_arm_q <= 1'b0;
+    end
+  end
+
+  assign inject_arm   = inject_arm_q;
+  assign inject_table = inject_table_q;
+
+  // interrupts, only the parity source exists so far
+  logic irq_parity;
+  logic [IrqBits-1:0] irq_mask;
+  logic [IrqBits-1:0] irq_status;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_parity <= 1'b0;
+      irq_mask   <= '0;
+    end else begin
+      irq_parity <= (irq_parity && !(irq_status_write && write_data[0])) || parity_logged;
+      if (irq_mask_write) begin
+        irq_mask <= write_data[IrqBits-1:0];
+      end
+    end
+  end
+
+  assign irq_status = {2'b00, irq_parity};
+  assign irq = rst_n && |(irq_status & irq_mask);
+
+  // event counters
+  logic [NUM_REASONS-1:0] verdict_hit;
+  logic report_invalid_hit;
+  logic [NUM_REPORT_KINDS-1:0] report_kind_hit;
+  logic [31:0] verdict_count[NUM_REASONS];
+  logic [31:0] reports_invalid;
+  logic [31:0] reports_by_kind[NUM_REPORT_KINDS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_hit        <= '0;
+      report_invalid_hit <= 1'b0;
+      report_kind_hit    <= '0;
+    end else begin
+      for (int r = 0; r < NUM_REASONS; r++) begin
+        verdict_hit[r] <= verdict.valid && verdict.reason == reason_e'(r);
+      end
+      report_invalid_hit <= report_record.price_valid && report_record.report_invalid;
+      for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
+        report_kind_hit[k] <= report_record.price_valid && !report_record.report_invalid
+            && int'(report_kind) == k;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || counter_clear) begin
+      for (int r = 0; r < NUM_REASONS; r++) begin
+        verdict_count[r] <= '0;
+      end
+      reports_invalid <= '0;
+      for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
+        reports_by_kind[k] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_REASONS; r++) begin
+        verdict_count[r] <= verdict_count[r] + 32'(verdict_hit[r]);
+      end
+      reports_invalid <= reports_invalid + 32'(report_invalid_hit);
+      for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
+        reports_by_kind[k] <= reports_by_kind[k] + 32'(report_kind_hit[k]);
+      end
+    end
+  end
+
+  // read mux, registered in the host interface
+  // CANCELS_GENERATED and REPORTS_UNKNOWN read zero until the state units exist
+  logic [31:0] counter_value;
+
+  always_comb begin
+    counter_value = '0;
+    for (int r = 0; r < NUM_REASONS; r++) begin
+      if (read_address == OffsetVerdictCount + address_t'(4 * r)) begin
+        counter_value = verdict_count[r];
+      end
+    end
+    if (read_address == OffsetReportsInvalid) begin
+      counter_value = reports_invalid;
+    end
+    for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
+      if (read_address == OffsetReportsByKind + address_t'(4 * k)) begin
+        counter_value = reports_by_kind[k];
+      end
+    end
+  end
+
+  always_comb begin
+    read_data  = '0;
+    read_error = 1'b0;
+    case (read_address)
+      OffsetId: read_data = IdValue;
+      OffsetVersion: read_data = VersionValue;
+      OffsetFeatures: read_data = FeaturesValue;
+      OffsetControl, OffsetCommit, OffsetTableControl: read_data = '0;
+      OffsetStatus:
+      read_data = {27'd0, table_parity, shadow_hold, table_busy, active_bank_q, ports_ready_q};
+      OffsetIrqStatus: read_data = 32'(irq_status);
+      OffsetIrqMask: read_data = 32'(irq_mask);
+      OffsetParityCount: read_data = parity_count;
+      OffsetParityLog: read_data = {log_valid, 2'd0, log_table, 4'd0, log_index};
+      OffsetParityInject: read_data = {23'd0, inject_arm_q, 3'd0, inject_table_q};
+      OffsetTableIndex: read_data = 32'(table_index);
+      default: begin
+        if (in_staging(read_address)) begin
+          for (int word = 0; word < STAGING_WORDS; word++) begin
+            if (read_address == OffsetData + address_t'(4 * word)) begin
+              read_data = staging[32*word+:32];
+            end
+          end
+        end else if (read_address[11:8] == OffsetCounters[11:8]) begin
+          read_data = counter_value;
+        end else begin
+          read_error = 1'b1;
+        end
+      end
+    endcase
+  end
+
+endmodule
