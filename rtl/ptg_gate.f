@@ -1,0 +1,35 @@
+rtl/ptg_hash_pkg.sv
+rtl/ptg_pkg.sv
+rtl/if/ptg_beat_if.sv
+rtl/if/ptg_frame_if.sv
+rtl/if/ptg_template_if.sv
+rtl/if/ptg_session_if.sv
+rtl/if/ptg_record_if.sv
+rtl/if/ptg_config_if.sv
+rtl/if/ptg_check_if.sv
+rtl/if/ptg_verdict_if.sv
+rtl/if/ptg_credit_if.sv
+rtl/if/ptg_table_if.sv
+rtl/if/ptg_ctrl_if.sv
+rtl/if/ptg_status_if.sv
+rtl/if/ptg_parity_if.sv
+rtl/if/ptg_commit_if.sv
+rtl/if/ptg_cancel_if.sv
+rtl/if/ptg_kill_if.sv
+rtl/ptg_ram_sp.sv
+rtl/ptg_fifo.sv
+rtl/ptg_mul_sat.sv
+rtl/ptg_framer.sv
+rtl/ptg_hold_line.sv
+rtl/ptg_extractor.sv
+rtl/ptg_lookup.sv
+rtl/ptg_collar.sv
+rtl/ptg_checks.sv
+rtl/ptg_verdict.sv
+rtl/ptg_egress.sv
+rtl/ptg_notice.sv
+rtl/ptg_audit.sv
+rtl/ptg_axil.sv
+rtl/ptg_table_access.sv
+rtl/ptg_control.sv
+rtl/ptg_gate.sv

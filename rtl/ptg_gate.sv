@@ -1,0 +1,306 @@
+module ptg_gate
+  import ptg_pkg::*;
+#(
+    parameter bit MASS_CANCEL_EN       = 1'b1,
+    parameter bit AUDIT_EN             = 1'b1,
+    parameter bit RATIO_EN             = 1'b1,
+    parameter int NUM_ACCOUNTS         = DEFAULT_ACCOUNTS,
+    parameter int NUM_INSTRUMENTS      = DEFAULT_INSTRUMENTS,
+    parameter int NUM_ORDERS           = DEFAULT_ORDERS,
+    parameter int NUM_POSITION_BUCKETS = DEFAULT_POSITION_BUCKETS,
+    parameter int NUM_BOOK_BUCKETS     = DEFAULT_BOOK_BUCKETS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // order ingress
+    input  logic                     s_order_tvalid,
+    output logic                     s_order_tready,
+    input  logic [   DATA_WIDTH-1:0] s_order_tdata,
+    input  logic [   KEEP_WIDTH-1:0] s_order_tkeep,
+    input  logic                     s_order_tlast,
+    input  logic [SESSION_WIDTH-1:0] s_order_tuser,
+
+    // egress
+    output logic                     m_egress_tvalid,
+    input  logic                     m_egress_tready,
+    output logic [   DATA_WIDTH-1:0] m_egress_tdata,
+    output logic [   KEEP_WIDTH-1:0] m_egress_tkeep,
+    output logic                     m_egress_tlast,
+    output logic [SESSION_WIDTH-1:0] m_egress_tuser,
+
+    // report ingress
+    input  logic                     s_report_tvalid,
+    output logic                     s_report_tready,
+    input  logic [   DATA_WIDTH-1:0] s_report_tdata,
+    input  logic [   KEEP_WIDTH-1:0] s_report_tkeep,
+    input  logic                     s_report_tlast,
+    input  logic [SESSION_WIDTH-1:0] s_report_tuser,
+
+    // reference price
+    input  logic                           s_ref_valid,
+    output logic                           s_ref_ready,
+    input  logic [INSTRUMENT_ID_WIDTH-1:0] s_ref_instrument,
+    input  logic [        PRICE_WIDTH-1:0] s_ref_price,
+
+    // reject notice
+    output logic                     m_notice_tvalid,
+    input  logic                     m_notice_tready,
+    output logic [   DATA_WIDTH-1:0] m_notice_tdata,
+    output logic [   KEEP_WIDTH-1:0] m_notice_tkeep,
+    output logic                     m_notice_tlast,
+    output logic [SESSION_WIDTH-1:0] m_notice_tuser,
+
+    // audit
+    output logic                  m_audit_tvalid,
+    input  logic                  m_audit_tready,
+    output logic [DATA_WIDTH-1:0] m_audit_tdata,
+    output logic [KEEP_WIDTH-1:0] m_audit_tkeep,
+    output logic                  m_audit_tlast,
+
+    // time
+    input logic [TIME_WIDTH-1:0] time_ns,
+
+    // host
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [11:0] s_axil_awaddr,
+    input  logic [ 2:0] s_axil_awprot,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    output logic [ 1:0] s_axil_bresp,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    input  logic [11:0] s_axil_araddr,
+    input  logic [ 2:0] s_axil_arprot,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+
+    output logic irq
+);
+
+  // unit connections
+  ptg_status_if status ();
+  ptg_ctrl_if lookup_ctrl ();
+  ptg_table_if lookup_table ();
+  ptg_parity_if order_parity ();
+  ptg_credit_if credit ();
+
+  ptg_beat_if order_beat ();
+  ptg_beat_if held_beat ();
+  ptg_frame_if order_frame ();
+  ptg_template_if order_templates ();
+  ptg_session_if order_session ();
+  ptg_record_if order_record ();
+  ptg_config_if order_config ();
+  ptg_check_if order_check ();
+  ptg_verdict_if verdict ();
+
+  ptg_beat_if report_beat ();
+  ptg_frame_if report_frame ();
+  ptg_template_if report_templates ();
+  ptg_session_if report_session ();
+  ptg_record_if report_record ();
+
+  // order ingress
+  ptg_framer #(
+      .ORDER_SIDE(1'b1)
+  ) u_order_framer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_tvalid(s_order_tvalid),
+      .s_tready(s_order_tready),
+      .s_tdata (s_order_tdata),
+      .s_tkeep (s_order_tkeep),
+      .s_tlast (s_order_tlast),
+      .s_tuser (s_order_tuser),
+      .time_ns (time_ns),
+      .status  (status),
+      .credit  (credit),
+      .beat    (order_beat),
+      .frame   (order_frame)
+  );
+
+  ptg_hold_line u_hold_line (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_beat (order_beat),
+      .out_beat(held_beat)
+  );
+
+  ptg_extractor #(
+      .ORDER_SIDE     (1'b1),
+      .NUM_ACCOUNTS   (NUM_ACCOUNTS),
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+  ) u_order_extractor (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .beat     (order_beat),
+      .frame    (order_frame),
+      .templates(order_templates),
+      .session  (order_session),
+      .record   (order_record)
+  );
+
+  // config tables and reference prices
+  ptg_lookup #(
+      .NUM_ACCOUNTS   (NUM_ACCOUNTS),
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+  ) u_lookup (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .record          (order_record),
+      .config_out      (order_config),
+      .s_ref_valid     (s_ref_valid),
+      .s_ref_ready     (s_ref_ready),
+      .s_ref_instrument(s_ref_instrument),
+      .s_ref_price     (s_ref_price),
+      .status          (status),
+      .ctrl            (lookup_ctrl),
+      .table_access    (lookup_table)
+  );
+
+  ptg_checks u_checks (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .record   (order_record),
+      .config_in(order_config),
+      .frame    (order_frame),
+      .parity   (order_parity),
+      .check    (order_check)
+  );
+
+  // verdict and outputs
+  ptg_verdict u_verdict (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .check  (order_check),
+      .verdict(verdict)
+  );
+
+  ptg_egress u_egress (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .held    (held_beat),
+      .verdict (verdict),
+      .credit  (credit),
+      .m_tvalid(m_egress_tvalid),
+      .m_tready(m_egress_tready),
+      .m_tdata (m_egress_tdata),
+      .m_tkeep (m_egress_tkeep),
+      .m_tlast (m_egress_tlast),
+      .m_tuser (m_egress_tuser)
+  );
+
+  ptg_notice u_notice (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .frame   (order_frame),
+      .verdict (verdict),
+      .credit  (credit),
+      .m_tvalid(m_notice_tvalid),
+      .m_tready(m_notice_tready),
+      .m_tdata (m_notice_tdata),
+      .m_tkeep (m_notice_tkeep),
+      .m_tlast (m_notice_tlast),
+      .m_tuser (m_notice_tuser)
+  );
+
+  ptg_audit #(
+      .ENABLE(AUDIT_EN)
+  ) u_audit (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .frame   (order_frame),
+      .verdict (verdict),
+      .credit  (credit),
+      .m_tvalid(m_audit_tvalid),
+      .m_tready(m_audit_tready),
+      .m_tdata (m_audit_tdata),
+      .m_tkeep (m_audit_tkeep),
+      .m_tlast (m_audit_tlast)
+  );
+
+  // report ingress
+  ptg_framer #(
+      .ORDER_SIDE(1'b0)
+  ) u_report_framer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_tvalid(s_report_tvalid),
+      .s_tready(s_report_tready),
+      .s_tdata (s_report_tdata),
+      .s_tkeep (s_report_tkeep),
+      .s_tlast (s_report_tlast),
+      .s_tuser (s_report_tuser),
+      .time_ns (time_ns),
+      .status  (status),
+      .credit  (credit),
+      .beat    (report_beat),
+      .frame   (report_frame)
+  );
+
+  ptg_extractor #(
+      .ORDER_SIDE     (1'b0),
+      .NUM_ACCOUNTS   (NUM_ACCOUNTS),
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+  ) u_report_extractor (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .beat     (report_beat),
+      .frame    (report_frame),
+      .templates(report_templates),
+      .session  (report_session),
+      .record   (report_record)
+  );
+
+  // registers and tables
+  ptg_control #(
+      .MASS_CANCEL_EN (MASS_CANCEL_EN),
+      .AUDIT_EN       (AUDIT_EN),
+      .RATIO_EN       (RATIO_EN),
+      .NUM_ACCOUNTS   (NUM_ACCOUNTS),
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_ORDERS     (NUM_ORDERS)
+  ) u_control (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .irq             (irq),
+      .status          (status),
+      .order_templates (order_templates),
+      .report_templates(report_templates),
+      .order_session   (order_session),
+      .report_session  (report_session),
+      .lookup_ctrl     (lookup_ctrl),
+      .lookup_table    (lookup_table),
+      .order_parity    (order_parity),
+      .verdict         (verdict),
+      .report_record   (report_record)
+  );
+
+endmodule
