@@ -1,0 +1,1005 @@
+package ptg_model_pkg;
+  import ptg_pkg::*;
+
+  // timing rules of the gate, counted in port cycles
+  localparam int HoldLatency = 32;
+  localparam int FirstBeatSpacing = 6;
+  localparam int RefVisibleAfter = 14;
+  localparam int RefReadCycle = 15;
+  localparam int BankSwitchDelay = 4;
+  localparam int TableAccessLimit = 64;
+  localparam int ShadowHoldCycles = 24;
+  localparam int MaxBeats = 24;
+  localparam int WindowBytes = 64;
+
+  localparam longint LongintMin = 64'sh8000_0000_0000_0000;
+  localparam longint LongintMax = 64'sh7fff_ffff_ffff_ffff;
+  localparam bit [63:0] Max63 = 64'h7fff_ffff_ffff_ffff;
+  localparam bit [63:0] QuantityMax = 64'hffff_ffff;
+
+  // table numbers
+  localparam int TableOrderTemplate = 0;
+  localparam int TableReportTemplate = 1;
+  localparam int TableSessionConfig = 2;
+  localparam int TableCancelImage = 3;
+  localparam int TableInstrumentConfig = 4;
+  localparam int TableAccountConfig = 5;
+  localparam int TableReferencePrice = 6;
+  localparam int TableFirstState = 7;
+  localparam int TableLastState = 11;
+
+  // register map
+  localparam bit [11:0] RegId = 12'h000;
+  localparam bit [11:0] RegVersion = 12'h004;
+  localparam bit [11:0] RegFeatures = 12'h008;
+  localparam bit [11:0] RegControl = 12'h010;
+  localparam bit [11:0] RegStatus = 12'h014;
+  localparam bit [11:0] RegCommit = 12'h018;
+  localparam bit [11:0] RegIrqStatus = 12'h020;
+  localparam bit [11:0] RegIrqMask = 12'h024;
+  localparam bit [11:0] RegParityCount = 12'h030;
+  localparam bit [11:0] RegParityLog = 12'h034;
+  localparam bit [11:0] RegParityInject = 12'h038;
+  localparam bit [11:0] RegTableControl = 12'h040;
+  localparam bit [11:0] RegTableIndex = 12'h044;
+  localparam bit [11:0] RegData0 = 12'h080;
+  localparam bit [11:0] RegVerdictCount = 12'h100;
+  localparam bit [11:0] RegCancelsGenerated = 12'h180;
+  localparam bit [11:0] RegReportsInvalid = 12'h184;
+  localparam bit [11:0] RegReportsUnknown = 12'h188;
+  localparam bit [11:0] RegReportsByKind = 12'h1a0;
+  localparam bit [11:0] RegKillControl = 12'h200;
+  localparam bit [11:0] RegKillStatus = 12'h204;
+  localparam bit [11:0] RegSessionKillLow = 12'h208;
+  localparam bit [11:0] RegSessionKillHigh = 12'h20c;
+  localparam bit [11:0] RegAccountKillIndex = 12'h210;
+  localparam bit [11:0] RegAccountKillState = 12'h214;
+
+  localparam bit [31:0] IdValue = 32'h5054_4731;
+  localparam bit [31:0] VersionValue = 32'h0001_0000;
+
+  localparam bit [1:0] RespOkay = 2'b00;
+  localparam bit [1:0] RespSlverr = 2'b10;
+
+  localparam int StatusInitDone = 0;
+  localparam int StatusActiveBank = 1;
+  localparam int StatusTableBusy = 2;
+  localparam int StatusShadowHold = 3;
+  localparam int StatusTableParity = 4;
+
+  typedef bit [639:0] image_t;
+
+  typedef struct {
+    longint cycle;
+    image_t image;
+    bit     bad;
+  } version_t;
+
+  class ptg_random;
+    local bit [63:0] state;
+
+    function new(bit [63:0] seed);
+      state = seed ^ 64'h9e37_79b9_7f4a_7c15;
+      if (state == 0) state = 64'h1;
+      repeat (8) void'(next());
+    endfunction
+
+    function bit [63:0] next();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return state * 64'h2545_f491_4f6c_dd1d;
+    endfunction
+
+    function int below(int bound);
+      if (bound <= 0) return 0;
+      return int'(next() % 64'(bound));
+    endfunction
+
+    function int range(int low, int high);
+      return low + below(high - low + 1);
+    endfunction
+
+    function bit chance(int percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
+  // order-side message or report as seen on its ingress port
+  class ptg_message;
+    int id;
+    bit report;
+    int session;
+    longint c0;
+    longint last_cycle;
+    bit [63:0] time_ns;
+    bit [63:0] beat_data[$];
+    bit [7:0] beat_keep[$];
+    longint beat_cycle[$];
+    byte unsigned bytes[$];
+    bit complete;
+    bit fault;
+    string fault_text;
+
+    function int byte_count();
+      return bytes.size();
+    endfunction
+
+    function bit [7:0] window_byte(int position);
+      if (position >= WindowBytes || position >= bytes.size()) return 8'h00;
+      return bytes[position];
+    endfunction
+  endclass
+
+  class ptg_verdict;
+    int message;
+    bit report;
+    int session;
+    longint c0;
+    bit [63:0] time_ns;
+    int bank;
+    reason_e reason;
+    bit [31:0] fails;
+    bit framing;
+    bit matched;
+    int template_index;
+    int kind;
+    int byte_count;
+    bit present[8];
+    bit [63:0] value[8];
+    bit truncated[8];
+    bit [63:0] price_ticks;
+    bit price_saturated;
+    int side;
+    bit ref_read;
+    bit parity_event;
+    int parity_table;
+    int parity_index;
+    bit report_valid;
+    bit [63:0] notice[3];
+    bit [63:0] audit[5];
+
+    function new();
+      parity_table = -1;
+      side = -1;
+    endfunction
+
+    function string describe();
+      string match = matched ? "matched" : "unmatched";
+      return $sformatf("message %0d session %0d c0 %0d reason %0d (%s) template %0d %s kind %0d bytes %0d",
+                       message, session, c0, reason, reason.name(), template_index, match, kind,
+                       byte_count);
+    endfunction
+  endclass
+
+  // entry decoders, staging bit n is bit n mod 32 of DATA(n div 32)
+  function automatic template_t decode_template(image_t image);
+    template_t t;
+    t.valid = image[0];
+    t.kind = image[3:1];
+    t.layout = image[5:4];
+    t.type_offset = image[11:6];
+    t.type_width_m1 = image[13:12];
+    t.type_big_endian = image[14];
+    t.min_length = image[23:16];
+    t.max_length = image[31:24];
+    t.type_value = image[63:32];
+    t.price_scale = image[95:64];
+    t.side_buy = image[103:96];
+    t.side_sell = image[111:104];
+    t.side_short = image[119:112];
+    for (int f = 0; f < NUM_FIELDS; f++) begin
+      bit [10:0] descriptor = image[128+32*(f/2)+16*(f%2)+:11];
+      t.fields[f].present = descriptor[0];
+      t.fields[f].offset = descriptor[6:1];
+      t.fields[f].width_m1 = descriptor[9:7];
+      t.fields[f].big_endian = descriptor[10];
+    end
+    return t;
+  endfunction
+
+  function automatic image_t encode_template(template_t t);
+    image_t image = '0;
+    image[0] = t.valid;
+    image[3:1] = t.kind;
+    image[5:4] = t.layout;
+    image[11:6] = t.type_offset;
+    image[13:12] = t.type_width_m1;
+    image[14] = t.type_big_endian;
+    image[23:16] = t.min_length;
+    image[31:24] = t.max_length;
+    image[63:32] = t.type_value;
+    image[95:64] = t.price_scale;
+    image[103:96] = t.side_buy;
+    image[111:104] = t.side_sell;
+    image[119:112] = t.side_short;
+    for (int f = 0; f < NUM_FIELDS; f++)
+      image[128+32*(f/2)+16*(f%2)+:11] = {t.fields[f].big_endian, t.fields[f].width_m1,
+                                           t.fields[f].offset, t.fields[f].present};
+    return image;
+  endfunction
+
+  function automatic session_config_t decode_session(image_t image);
+    session_config_t s;
+    s.enable = image[0];
+    s.layout = image[2:1];
+    s.gcra_interval = image[63:32];
+    s.gcra_tolerance = image[95:64];
+    return s;
+  endfunction
+
+  function automatic instrument_config_t decode_instrument(image_t image);
+    instrument_config_t c;
+    c.enable = image[0];
+    c.restricted = image[1];
+    c.collar_bps = image[31:16];
+    c.max_quantity = image[63:32];
+    return c;
+  endfunction
+
+  function automatic account_config_t decode_account(image_t image);
+    account_config_t c;
+    c.enable = image[0];
+    c.ratio_enable = image[1];
+    c.window_shift = image[13:8];
+    c.max_notional = image[95:32];
+    c.open_quantity_limit_buy = image[127:96];
+    c.open_quantity_limit_sell = image[159:128];
+    c.open_notional_limit_buy = image[223:160];
+    c.open_notional_limit_sell = image[287:224];
+    c.gcra_interval = image[319:288];
+    c.gcra_tolerance = image[351:320];
+    c.base_allowance = image[367:352];
+    c.fill_ratio = image[383:368];
+    return c;
+  endfunction
+
+  function automatic reference_price_t decode_reference(image_t image);
+    reference_price_t r;
+    r.valid = image[0];
+    r.price = image[95:32];
+    return r;
+  endfunction
+
+  function automatic bit [127:0] magnitude(logic signed [127:0] value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // config tables with every write kept, so that each message sees exactly the bank contents
+  // of its own c0
+  class ptg_tables;
+    int num_accounts;
+    int num_instruments;
+    longint commits[$];
+    local version_t history[longint][$];
+
+    function new(int num_accounts, int num_instruments);
+      this.num_accounts = num_accounts;
+      this.num_instruments = num_instruments;
+    endfunction
+
+    static function longint key(int table_id, int bank, int index);
+      return (longint'(table_id) << 40) | (longint'(bank) << 32) | longint'(index);
+    endfunction
+
+    static function bit banked(int table_id);
+      return table_id <= TableAccountConfig;
+    endfunction
+
+    function int entries(int table_id);
+      case (table_id)
+        TableOrderTemplate, TableReportTemplate: return NUM_TEMPLATES;
+        TableSessionConfig: return NUM_SESSIONS;
+        TableCancelImage: return NUM_LAYOUTS;
+        TableInstrumentConfig, TableReferencePrice: return num_instruments;
+        TableAccountConfig: return num_accounts;
+        default: return 0;
+      endcase
+    endfunction
+
+    static function int words(int table_id);
+      case (table_id)
+        TableOrderTemplate, TableReportTemplate: return 8;
+        TableSessionConfig, TableReferencePrice: return 3;
+        TableCancelImage: return 17;
+        TableInstrumentConfig: return 2;
+        TableAccountConfig: return 12;
+        default: return 0;
+      endcase
+    endfunction
+
+    static function image_t mask(int table_id);
+      image_t m = '0;
+      case (table_id)
+        TableOrderTemplate, TableReportTemplate: begin
+          m[31:0] = 32'hffff_7fff;
+          m[95:32] = '1;
+          m[127:96] = 32'h00ff_ffff;
+          for (int w = 4; w < 8; w++) m[32*w+:32] = 32'h07ff_07ff;
+        end
+        TableSessionConfig: begin
+          m[31:0] = 32'h0000_0007;
+          m[95:32] = '1;
+        end
+        TableCancelImage: begin
+          m[511:0] = '1;
+          m[543:512] = 32'h0000_0fff;
+        end
+        TableInstrumentConfig: begin
+          m[31:0] = 32'hffff_0003;
+          m[63:32] = '1;
+        end
+        TableAccountConfig: begin
+          m[31:0] = 32'h0000_3f03;
+          m[383:32] = '1;
+        end
+        TableReferencePrice: begin
+          m[31:0] = 32'h0000_0001;
+          m[95:32] = '1;
+        end
+        default: ;
+      endcase
+      return m;
+    endfunction
+
+    function void clear();
+      history.delete();
+      commits.delete();
+    endfunction
+
+    // versions stay sorted by cycle, a later call wins a tie
+    function void record(int table_id, int bank, int index, longint cycle, image_t image, bit bad);
+      longint k = key(table_id, bank, index);
+      version_t v;
+      int at;
+      v.cycle = cycle;
+      v.image = image & mask(table_id);
+      v.bad = bad;
+      if (!history.exists(k)) history[k] = {};
+      at = history[k].size();
+      while (at > 0 && history[k][at-1].cycle > cycle) at--;
+      history[k].insert(at, v);
+    endfunction
+
+    // last version written in a cycle below the limit
+    function version_t find(int table_id, int bank, int index, longint limit);
+      version_t v;
+      longint k = key(table_id, bank, index);
+      v.cycle = LongintMin;
+      v.image = '0;
+      v.bad = 1'b0;
+      if (!history.exists(k)) return v;
+      for (int i = history[k].size() - 1; i >= 0; i--)
+        if (history[k][i].cycle < limit) return history[k][i];
+      return v;
+    endfunction
+
+    // the bank a message reads and the commit that made it active
+    function void message_bank(longint c0, output int bank, output longint since);
+      int count = 0;
+      since = LongintMin;
+      foreach (commits[i])
+        if (commits[i] + BankSwitchDelay <= c0) begin
+          count++;
+          since = commits[i];
+        end
+      bank = count % 2;
+    endfunction
+
+    function int host_bank(longint cycle, bit active);
+      int count = 0;
+      foreach (commits[i]) if (commits[i] < cycle) count++;
+      return active ? count % 2 : 1 - count % 2;
+    endfunction
+
+    function version_t host_entry(int table_id, int index, longint cycle, bit active);
+      int bank = banked(table_id) ? host_bank(cycle, active) : 0;
+      return find(table_id, bank, index, LongintMax);
+    endfunction
+
+    function version_t message_entry(int table_id, int index, longint c0);
+      int bank;
+      longint since;
+      if (table_id == TableReferencePrice)
+        return find(table_id, 0, index, c0 + RefVisibleAfter + 1);
+      message_bank(c0, bank, since);
+      return find(table_id, bank, index, since);
+    endfunction
+  endclass
+
+  // book, exposure, throttles and kill state; every check passes until those units are modelled
+  class ptg_state_units;
+    virtual function bit killed(ptg_verdict v);
+      return 1'b0;
+    endfunction
+
+    virtual function bit [31:0] order_fails(ptg_verdict v);
+      return '0;
+    endfunction
+
+    virtual function void order_commit(ptg_verdict v);
+    endfunction
+
+    virtual function void report_commit(ptg_verdict v);
+    endfunction
+
+    virtual function void reset();
+    endfunction
+  endclass
+
+  class ptg_model;
+    int num_accounts;
+    int num_instruments;
+    int num_orders;
+    bit mass_cancel_en;
+    bit audit_en;
+    bit ratio_en;
+    ptg_tables tables;
+    ptg_state_units state;
+
+    // host-visible registers
+    bit [31:0] staging[STAGING_WORDS];
+    bit [19:0] table_index;
+    bit [2:0] irq_status;
+    bit [2:0] irq_mask;
+    bit [4:0] inject_table;
+    bit inject_armed;
+    bit [15:0] account_kill_index;
+    bit last_read_bad;
+
+    // host access tracking, used to tell which reads can be predicted
+    longint last_table_command;
+    longint last_table_read;
+    longint last_commit;
+    longint idle_seen;
+    int init_state;
+
+    // counters
+    bit [31:0] verdict_count[NUM_REASONS];
+    bit [31:0] reports_invalid;
+    bit [31:0] reports_by_kind[7];
+    bit [31:0] parity_count;
+    bit parity_log_valid;
+    bit [4:0] parity_log_table;
+    bit [19:0] parity_log_index;
+
+    int messages;
+
+    function new(int num_accounts, int num_instruments, int num_orders, bit mass_cancel_en,
+                 bit audit_en, bit ratio_en);
+      this.num_accounts = num_accounts;
+      this.num_instruments = num_instruments;
+      this.num_orders = num_orders;
+      this.mass_cancel_en = mass_cancel_en;
+      this.audit_en = audit_en;
+      this.ratio_en = ratio_en;
+      tables = new(num_accounts, num_instruments);
+      state = new();
+      reset();
+    endfunction
+
+    function void reset();
+      tables.clear();
+      state.reset();
+      foreach (staging[i]) staging[i] = '0;
+      table_index = '0;
+      irq_status = '0;
+      irq_mask = '0;
+      inject_table = '0;
+      inject_armed = 1'b0;
+      account_kill_index = '0;
+      last_read_bad = 1'b0;
+      last_table_command = LongintMin;
+      last_table_read = LongintMin;
+      last_commit = LongintMin;
+      idle_seen = LongintMin;
+      init_state = 0;
+      clear_counters();
+      parity_log_valid = 1'b0;
+      parity_log_table = '0;
+      parity_log_index = '0;
+    endfunction
+
+    function void clear_counters();
+      foreach (verdict_count[i]) verdict_count[i] = '0;
+      foreach (reports_by_kind[i]) reports_by_kind[i] = '0;
+      reports_invalid = '0;
+      parity_count = '0;
+    endfunction
+
+    static function int log2(int value);
+      int n = 0;
+      while ((1 << n) < value) n++;
+      return n;
+    endfunction
+
+    function bit [31:0] features();
+      bit [31:0] f = '0;
+      f[0] = mass_cancel_en;
+      f[1] = audit_en;
+      f[2] = ratio_en;
+      f[12:8] = 5'(log2(num_accounts));
+      f[20:16] = 5'(log2(num_instruments));
+      f[28:24] = 5'(log2(num_orders));
+      return f;
+    endfunction
+
+    function bit [31:0] parity_log();
+      return {parity_log_valid, 2'b00, parity_log_table, 4'h0, parity_log_index};
+    endfunction
+
+    function void parity_event(int table_id, int index);
+      parity_count++;
+      if (!parity_log_valid) begin
+        parity_log_valid = 1'b1;
+        parity_log_table = 5'(table_id);
+        parity_log_index = 20'(index);
+        irq_status[0] = 1'b1;
+      end
+    endfunction
+
+    // the next host write to an armed table stores inverted parity
+    function bit take_inject(int table_id);
+      if (inject_armed && inject_table == 5'(table_id)) begin
+        inject_armed = 1'b0;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // updates beyond the table are accepted and dropped, and never carry injected parity
+    function void stream_reference(longint cycle, int instrument, bit [63:0] price);
+      image_t image = '0;
+      if (instrument >= num_instruments) return;
+      image[0] = 1'b1;
+      image[95:32] = price;
+      tables.record(TableReferencePrice, 0, instrument, cycle, image, 1'b0);
+    endfunction
+
+    function image_t staged_image();
+      image_t image;
+      foreach (staging[i]) image[32*i+:32] = staging[i];
+      return image;
+    endfunction
+
+    // -1 when the response cannot be told from the port history
+    function int expected_write_response(longint cycle, bit [11:0] address, bit [31:0] data,
+                                         bit [3:0] strobe);
+      if (strobe != 4'hf) return RespSlverr;
+      if (address >= RegData0 && address < RegData0 + 4 * STAGING_WORDS && address[1:0] == 0)
+        return RespOkay;
+      case (address)
+        RegControl, RegCommit, RegIrqStatus, RegIrqMask, RegParityLog, RegParityInject,
+        RegTableIndex, RegKillControl, RegAccountKillIndex:
+        return RespOkay;
+        RegTableControl: begin
+          int table_id = int'(data[12:8]);
+          if (table_id >= TableFirstState) return RespSlverr;
+          if (int'(table_index) >= tables.entries(table_id)) return RespSlverr;
+          if (init_state == 0) return RespSlverr;
+          if (init_state == 1) return -1;
+          if (cycle - last_table_command <= TableAccessLimit + ShadowHoldCycles &&
+              idle_seen < last_table_command)
+            return -1;
+          return RespOkay;
+        end
+        default: return RespSlverr;
+      endcase
+    endfunction
+
+    function string host_write(longint cycle, bit [11:0] address, bit [31:0] data,
+                               bit [3:0] strobe, bit [1:0] response);
+      int expected = expected_write_response(cycle, address, data, strobe);
+      string error = "";
+      if (expected >= 0 && response != 2'(expected))
+        error = $sformatf("write 0x%03h data 0x%08h strobe %b in cycle %0d: response %0d, expected %0d",
+                          address, data, strobe, cycle, response, expected);
+      if (response != RespOkay) return error;
+
+      if (address >= RegData0 && address < RegData0 + 4 * STAGING_WORDS) begin
+        staging[(address-RegData0)/4] = data;
+        return error;
+      end
+      case (address)
+        RegControl: if (data[0]) clear_counters();
+        RegCommit:
+        if (data[0]) begin
+          tables.commits.push_back(cycle);
+          last_commit = cycle;
+        end
+        RegIrqStatus: irq_status &= ~data[2:0];
+        RegIrqMask: irq_mask = data[2:0];
+        RegParityLog: begin
+          parity_log_valid = 1'b0;
+          parity_log_table = '0;
+          parity_log_index = '0;
+        end
+        RegParityInject: begin
+          inject_table = data[4:0];
+          inject_armed = data[8];
+        end
+        RegTableIndex: table_index = data[19:0];
+        RegAccountKillIndex: account_kill_index = data[15:0];
+        RegTableControl: table_command(cycle, data);
+        default: ;
+      endcase
+      return error;
+    endfunction
+
+    function void table_command(longint cycle, bit [31:0] data);
+      int table_id = int'(data[12:8]);
+      int index = int'(table_index);
+      last_table_command = cycle;
+      if (data[0]) begin
+        int bank = ptg_tables::banked(table_id) ? tables.host_bank(cycle, 1'b0) : 0;
+        tables.record(table_id, bank, index, cycle, staged_image(), take_inject(table_id));
+      end else begin
+        version_t v = tables.host_entry(table_id, index, cycle, data[1]);
+        image_t image = v.image;
+        last_table_read = cycle;
+        last_read_bad = v.bad;
+        foreach (staging[i]) staging[i] = image[32*i+:32];
+        if (v.bad) parity_event(table_id, index);
+      end
+    endfunction
+
+    // returns an error text when a predictable read differs
+    function string host_read(longint cycle, bit [11:0] address, bit [31:0] data,
+                              bit [1:0] response);
+      bit [31:0] expected;
+      bit [1:0] expected_response = RespOkay;
+      bit [31:0] care = '1;
+      if (address == RegStatus) begin
+        bit table_known = idle_seen >= last_table_command ||
+            cycle - last_table_command > TableAccessLimit + ShadowHoldCycles;
+        if (!data[StatusTableBusy] && response == RespOkay && cycle > idle_seen)
+          idle_seen = cycle;
+        if (data[StatusInitDone] && init_state < 2) init_state = 2;
+        care = '0;
+        expected = '0;
+        if (init_state == 2) care[StatusInitDone] = 1'b1;
+        expected[StatusInitDone] = 1'b1;
+        if (cycle - last_commit > ShadowHoldCycles + BankSwitchDelay) begin
+          care[StatusActiveBank] = 1'b1;
+          care[StatusShadowHold] = 1'b1;
+          expected[StatusActiveBank] = 1'(tables.host_bank(cycle, 1'b1));
+        end else begin
+          // the bank of a message starting in the accept or the response cycle, when both agree
+          int bank_accept;
+          int bank_response;
+          longint since;
+          tables.message_bank(cycle, bank_accept, since);
+          tables.message_bank(cycle + 1, bank_response, since);
+          if (bank_accept == bank_response) begin
+            care[StatusActiveBank] = 1'b1;
+            expected[StatusActiveBank] = 1'(bank_accept);
+          end
+        end
+        if (table_known && cycle - last_commit > ShadowHoldCycles + BankSwitchDelay) begin
+          care[StatusTableParity] = 1'b1;
+          expected[StatusTableParity] = last_read_bad;
+        end
+        care[31:5] = '1;
+      end else if (address >= RegData0 && address < RegData0 + 4 * STAGING_WORDS) begin
+        if (idle_seen < last_table_read && cycle - last_table_read <= TableAccessLimit +
+            ShadowHoldCycles)
+          return "";
+        expected = staging[(address-RegData0)/4];
+      end else if (address >= RegVerdictCount && address < RegKillControl) begin
+        if (address < RegVerdictCount + 4 * NUM_REASONS || address == RegCancelsGenerated ||
+            address == RegReportsInvalid || address == RegReportsUnknown ||
+            (address >= RegReportsByKind && address < RegReportsByKind + 4 * NUM_REPORT_KINDS))
+          return "";
+        expected = '0;
+      end else begin
+        case (address)
+          RegId: expected = IdValue;
+          RegVersion: expected = VersionValue;
+          RegFeatures: expected = features();
+          RegControl, RegCommit: expected = '0;
+          RegIrqMask: expected = {29'b0, irq_mask};
+          RegTableIndex: expected = {12'b0, table_index};
+          RegAccountKillIndex: expected = {16'b0, account_kill_index};
+          RegSessionKillLow, RegSessionKillHigh, RegAccountKillState: expected = '0;
+          RegTableControl, RegKillControl: expected = '0;
+          RegIrqStatus, RegParityCount, RegParityLog, RegParityInject, RegKillStatus:
+          return "";
+          default: begin
+            expected = '0;
+            expected_response = RespSlverr;
+          end
+        endcase
+      end
+      if (response != expected_response || ((data ^ expected) & care) != 0)
+        return $sformatf("read 0x%03h in cycle %0d: data 0x%08h response %0d, expected 0x%08h (mask 0x%08h) response %0d",
+                         address, cycle, data, response, expected, care, expected_response);
+      return "";
+    endfunction
+
+    // field extraction from the 64-byte window
+    static function bit [63:0] read_field(ptg_message m, int offset, int length, bit big_endian);
+      bit [63:0] value = '0;
+      for (int i = 0; i < length; i++) begin
+        bit [63:0] b = 64'(m.window_byte(offset + i));
+        if (big_endian) value = (value << 8) | b;
+        else value |= b << (8 * i);
+      end
+      return value;
+    endfunction
+
+    function void note_use(ptg_verdict v, int table_id, int index, bit bad);
+      if (!bad) return;
+      v.parity_event = 1'b1;
+      if (v.parity_table < 0 || table_id < v.parity_table) begin
+        v.parity_table = table_id;
+        v.parity_index = index;
+      end
+    endfunction
+
+    // lowest-numbered valid template of the direction whose layout and type field match
+    function void match_template(ptg_message m, ptg_verdict v, int layout, output template_t t);
+      int table_id = m.report ? TableReportTemplate : TableOrderTemplate;
+      int max_kind = m.report ? 6 : 2;
+      int limit = m.byte_count() < WindowBytes ? m.byte_count() : WindowBytes;
+      t = '0;
+      for (int i = 0; i < NUM_TEMPLATES; i++) begin
+        version_t entry = tables.message_entry(table_id, i, m.c0);
+        template_t candidate = decode_template(entry.image);
+        int type_length = int'(candidate.type_width_m1) + 1;
+        if (!candidate.valid || int'(candidate.kind) > max_kind) continue;
+        if (int'(candidate.layout) != layout) continue;
+        if (int'(candidate.type_offset) + type_length > limit) continue;
+        if (read_field(m, int'(candidate.type_offset), type_length, candidate.type_big_endian) !=
+            64'(candidate.type_value))
+          continue;
+        t = candidate;
+        v.matched = 1'b1;
+        v.template_index = i;
+        v.kind = int'(candidate.kind);
+        note_use(v, table_id, i, entry.bad);
+        return;
+      end
+    endfunction
+
+    function void extract(ptg_message m, ptg_verdict v, template_t t);
+      int limit = m.byte_count() < WindowBytes ? m.byte_count() : WindowBytes;
+      for (int f = 0; f < NUM_FIELDS; f++) begin
+        int length = int'(t.fields[f].width_m1) + 1;
+        v.present[f] = t.fields[f].present;
+        if (!v.present[f]) continue;
+        v.value[f] = read_field(m, int'(t.fields[f].offset), length, t.fields[f].big_endian);
+        if (f == FIELD_PRICE && length < 8 && v.value[f][8*length-1])
+          v.value[f] |= ~((64'h1 << (8 * length)) - 1);
+        v.truncated[f] = int'(t.fields[f].offset) + length > limit;
+      end
+      if (v.present[FIELD_PRICE]) begin
+        logic signed [127:0] product = signed'({{64{v.value[FIELD_PRICE][63]}}, v.value[FIELD_PRICE]}) *
+            signed'({96'b0, t.price_scale});
+        logic signed [127:0] limit_high = signed'({64'b0, Max63});
+        if (product > limit_high) begin
+          v.price_ticks = Max63;
+          v.price_saturated = 1'b1;
+        end else if (product < -limit_high) begin
+          v.price_ticks = -Max63;
+          v.price_saturated = 1'b1;
+        end else begin
+          v.price_ticks = product[63:0];
+        end
+      end
+      if (v.present[FIELD_SIDE]) begin
+        if (v.value[FIELD_SIDE] == 64'(t.side_buy)) v.side = SIDE_BUY;
+        else if (v.value[FIELD_SIDE] == 64'(t.side_sell)) v.side = SIDE_SELL;
+        else if (v.value[FIELD_SIDE] == 64'(t.side_short)) v.side = SIDE_SHORT;
+      end
+    endfunction
+
+    function bit [31:0] length_fails(ptg_message m, ptg_verdict v, template_t t);
+      bit [31:0] fails = '0;
+      for (int f = 0; f < NUM_FIELDS; f++) if (v.present[f] && v.truncated[f]) fails[REASON_TRUNCATED] = 1'b1;
+      if (m.byte_count() < int'(t.min_length) || m.byte_count() > int'(t.max_length))
+        fails[REASON_LENGTH] = 1'b1;
+      if (v.present[FIELD_LENGTH] && v.value[FIELD_LENGTH] != 64'(m.byte_count()))
+        fails[REASON_LENGTH] = 1'b1;
+      return fails;
+    endfunction
+
+    static function bit notional_exceeds(bit [63:0] quantity, bit [63:0] price, bit [63:0] limit);
+      bit [127:0] notional = 128'(quantity) * magnitude(signed'({{64{price[63]}}, price}));
+      if (notional > 128'(Max63)) notional = 128'(Max63);
+      return notional > 128'(limit);
+    endfunction
+
+    static function bit collar_fails(bit [63:0] price, reference_price_t quote,
+                                     bit [15:0] collar_bps);
+      logic signed [127:0] p = signed'({{64{price[63]}}, price});
+      logic signed [127:0] r = signed'({{64{quote.price[63]}}, quote.price});
+      if (!quote.valid) return 1'b1;
+      return magnitude(p - r) * 128'd10000 > 128'(collar_bps) * magnitude(r);
+    endfunction
+
+    function bit [31:0] order_fails(ptg_message m, ptg_verdict v, template_t t);
+      bit [31:0] fails = '0;
+      bit new_or_replace = v.kind == ORDER_NEW || v.kind == ORDER_REPLACE;
+      bit account_ok;
+      bit instrument_ok;
+      version_t account_entry;
+      version_t instrument_entry;
+      version_t reference_entry;
+      account_config_t account;
+      instrument_config_t instrument;
+      reference_price_t quote;
+
+      if (!new_or_replace) begin
+        if (!v.present[FIELD_CLORDID]) fails[REASON_FIELD] = 1'b1;
+        return fails | state.order_fails(v);
+      end
+
+      v.ref_read = 1'b1;
+      if (state.killed(v)) fails[REASON_KILLED] = 1'b1;
+      account_ok = v.present[FIELD_ACCOUNT] && v.value[FIELD_ACCOUNT] < 64'(num_accounts);
+      instrument_ok = v.present[FIELD_INSTRUMENT] && v.value[FIELD_INSTRUMENT] < 64'(num_instruments);
+      if (account_ok) begin
+        account_entry = tables.message_entry(TableAccountConfig, int'(v.value[FIELD_ACCOUNT]), m.c0);
+        account = decode_account(account_entry.image);
+        note_use(v, TableAccountConfig, int'(v.value[FIELD_ACCOUNT]), account_entry.bad);
+      end
+      if (instrument_ok) begin
+        instrument_entry = tables.message_entry(TableInstrumentConfig,
+                                                int'(v.value[FIELD_INSTRUMENT]), m.c0);
+        reference_entry = tables.message_entry(TableReferencePrice,
+                                               int'(v.value[FIELD_INSTRUMENT]), m.c0);
+        instrument = decode_instrument(instrument_entry.image);
+        quote = decode_reference(reference_entry.image);
+        note_use(v, TableInstrumentConfig, int'(v.value[FIELD_INSTRUMENT]), instrument_entry.bad);
+        note_use(v, TableReferencePrice, int'(v.value[FIELD_INSTRUMENT]), reference_entry.bad);
+      end
+
+      if (!(v.present[FIELD_ACCOUNT] && v.present[FIELD_INSTRUMENT] && v.present[FIELD_CLORDID] &&
+            v.present[FIELD_SIDE] && v.present[FIELD_QUANTITY] && v.present[FIELD_PRICE]) ||
+          !account_ok || !instrument_ok || v.side < 0 || v.value[FIELD_QUANTITY] == 0 ||
+          v.value[FIELD_QUANTITY] > QuantityMax || v.price_saturated) begin
+        fails[REASON_FIELD] = 1'b1;
+        return fails;
+      end
+
+      if (!account.enable) fails[REASON_ACCOUNT] = 1'b1;
+      if (!instrument.enable) fails[REASON_INSTRUMENT] = 1'b1;
+      if (instrument.restricted) fails[REASON_RESTRICTED] = 1'b1;
+      if (v.value[FIELD_QUANTITY] > 64'(instrument.max_quantity)) fails[REASON_MAX_QUANTITY] = 1'b1;
+      if (notional_exceeds(v.value[FIELD_QUANTITY], v.price_ticks, account.max_notional))
+        fails[REASON_MAX_NOTIONAL] = 1'b1;
+      if (collar_fails(v.price_ticks, quote, instrument.collar_bps))
+        fails[REASON_COLLAR] = 1'b1;
+      if (v.side == SIDE_SHORT && (!v.present[FIELD_LOCATE] || v.value[FIELD_LOCATE] == 0))
+        fails[REASON_SHORT_LOCATE] = 1'b1;
+      return fails | state.order_fails(v);
+    endfunction
+
+    static function reason_e lowest(bit [31:0] fails);
+      for (int r = 1; r < NUM_REASONS; r++) if (fails[r]) return reason_e'(r);
+      return REASON_NONE;
+    endfunction
+
+    function void start_verdict(ptg_message m, ptg_verdict v);
+      v.message = m.id;
+      v.report = m.report;
+      v.session = m.session;
+      v.c0 = m.c0;
+      v.time_ns = m.time_ns;
+      v.framing = m.fault;
+      v.byte_count = m.fault ? 0 : m.byte_count();
+    endfunction
+
+    function ptg_verdict evaluate_order(ptg_message m);
+      ptg_verdict v = new();
+      version_t session_entry;
+      session_config_t session;
+      template_t t;
+      bit [31:0] fails = '0;
+      longint since;
+
+      start_verdict(m, v);
+      tables.message_bank(m.c0, v.bank, since);
+      session_entry = tables.message_entry(TableSessionConfig, m.session, m.c0);
+      session = decode_session(session_entry.image);
+      note_use(v, TableSessionConfig, m.session, session_entry.bad);
+
+      if (m.fault) begin
+        fails[REASON_FRAMING] = 1'b1;
+      end else begin
+        match_template(m, v, int'(session.layout), t);
+        if (v.matched) begin
+          extract(m, v, t);
+          fails |= length_fails(m, v, t);
+          fails |= order_fails(m, v, t);
+        end else begin
+          fails[REASON_TEMPLATE] = 1'b1;
+        end
+      end
+      if (!session.enable) fails[REASON_SESSION] = 1'b1;
+      if (v.parity_event) fails[REASON_PARITY] = 1'b1;
+      v.fails = fails;
+      v.reason = lowest(fails);
+
+      verdict_count[v.reason]++;
+      if (v.parity_event) parity_event(v.parity_table, v.parity_index);
+      state.order_commit(v);
+      build_records(v);
+      messages++;
+      return v;
+    endfunction
+
+    function ptg_verdict evaluate_report(ptg_message m);
+      ptg_verdict v = new();
+      version_t session_entry;
+      session_config_t session;
+      template_t t;
+      bit [31:0] fails = '0;
+      longint since;
+
+      start_verdict(m, v);
+      tables.message_bank(m.c0, v.bank, since);
+      session_entry = tables.message_entry(TableSessionConfig, m.session, m.c0);
+      session = decode_session(session_entry.image);
+      note_use(v, TableSessionConfig, m.session, session_entry.bad);
+
+      if (m.fault) begin
+        fails[REASON_FRAMING] = 1'b1;
+      end else begin
+        match_template(m, v, int'(session.layout), t);
+        if (v.matched) begin
+          extract(m, v, t);
+          fails |= length_fails(m, v, t);
+          if (!v.present[FIELD_CLORDID]) fails[REASON_FIELD] = 1'b1;
+          if (v.kind == REPORT_FILL &&
+              (!v.present[FIELD_QUANTITY] || v.value[FIELD_QUANTITY] == 0 ||
+               v.value[FIELD_QUANTITY] > QuantityMax))
+            fails[REASON_FIELD] = 1'b1;
+        end else begin
+          fails[REASON_TEMPLATE] = 1'b1;
+        end
+      end
+      if (v.parity_event) fails[REASON_PARITY] = 1'b1;
+      v.fails = fails;
+      v.reason = lowest(fails);
+      v.report_valid = v.reason == REASON_NONE;
+
+      if (v.report_valid) reports_by_kind[v.kind]++;
+      else reports_invalid++;
+      if (v.parity_event) parity_event(v.parity_table, v.parity_index);
+      if (v.report_valid) state.report_commit(v);
+      return v;
+    endfunction
+
+    function void build_records(ptg_verdict v);
+      bit [63:0] head = '0;
+      bit [63:0] clordid = '0;
+      bit [63:0] amounts = '0;
+      bit [63:0] price = '0;
+      head[7:0] = 8'(v.reason);
+      head[13:8] = 6'(v.session);
+      if (!v.framing) begin
+        head[19:16] = 4'(v.template_index);
+        head[20] = v.matched;
+        head[23:21] = 3'(v.kind);
+        head[31:24] = 8'(v.byte_count);
+      end
+      if (v.matched) begin
+        if (v.present[FIELD_CLORDID]) clordid = v.value[FIELD_CLORDID];
+        if (v.present[FIELD_QUANTITY]) amounts[31:0] = v.value[FIELD_QUANTITY][31:0];
+        if (v.present[FIELD_INSTRUMENT]) amounts[47:32] = v.value[FIELD_INSTRUMENT][15:0];
+        if (v.present[FIELD_ACCOUNT]) amounts[63:48] = v.value[FIELD_ACCOUNT][15:0];
+        if (v.present[FIELD_PRICE]) price = v.price_ticks;
+      end
+      v.notice[0] = head;
+      v.notice[1] = clordid;
+      v.notice[2] = v.time_ns;
+      v.audit[0] = head;
+      v.audit[1] = clordid;
+      v.audit[2] = amounts;
+      v.audit[3] = price;
+      v.audit[4] = v.time_ns;
+    endfunction
+  endclass
+
+endpackage

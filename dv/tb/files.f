@@ -1,0 +1,12 @@
+dv/tb/tb.vlt
+dv/model/ptg_model_pkg.sv
+dv/tb/ptg_tb_pkg.sv
+dv/tb/ptg_tb_if.sv
+dv/tb/ptg_test_pkg.sv
+dv/tb/ptg_stream_driver.sv
+dv/tb/ptg_stream_sink.sv
+dv/tb/ptg_stream_monitor.sv
+dv/tb/ptg_ref_driver.sv
+dv/tb/ptg_ref_monitor.sv
+dv/tb/ptg_axil_host.sv
+dv/tb/tb_ptg_gate.sv
