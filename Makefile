@@ -24,6 +24,7 @@ ORFS = cd $(FLOW_DIR) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
 require = @command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 sources = $(filter %.sv %.svh %.v,$(file < $(1)))
 
+.PHONY: mutants
 .PHONY: all ci lint lint-verilator lint-slang lint-verible elab test test-one synth pnr clean \
 	rtl-list chk-list flow-setup
 .PHONY: $(addprefix lint-verilator-,$(BUILDS) macros) $(addprefix lint-slang-,$(BUILDS) macros)
@@ -34,6 +35,7 @@ all: ci
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
+	$(MAKE) mutants
 	$(MAKE) test
 
 rtl-list chk-list: LIST = $(if $(filter rtl-list,$@),$(RTL_LIST),$(CHK_LIST))
@@ -82,6 +84,7 @@ $(addprefix elab-,$(BUILDS)): elab-%: rtl-list
 test:
 	$(call require,python3)
 	$(call require,verilator)
+	python3 scripts/check_regs.py
 	python3 scripts/run_tests.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT)
 
@@ -91,6 +94,16 @@ test-one:
 	$(call require,verilator)
 	python3 scripts/run_tests.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT) --only $(T)
+
+# planted faults, each applied to a copy
+MUTANT_TIMEOUT ?= 1800
+
+mutants:
+	$(call require,python3)
+	$(call require,verilator)
+	$(call require,shuf)
+	python3 scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) \
+	  --timeout $(MUTANT_TIMEOUT)
 
 # ASAP7 flow, never part of ci
 flow-setup: rtl-list

@@ -267,6 +267,37 @@ Template *i* of the message's direction matches when all of the following hold:
 The lowest-numbered matching template is used. A message that matches none is rejected with
 ``TEMPLATE``.
 
+.. list-table:: Kinds
+   :header-rows: 1
+
+   * - ``KIND``
+     - Order template
+     - Report template
+   * - 0
+     - new order
+     - new ack
+   * - 1
+     - cancel
+     - fill
+   * - 2
+     - cancel-replace
+     - cancel confirm (solicited or not)
+   * - 3
+     - never matches
+     - order reject
+   * - 4
+     - never matches
+     - replace ack
+   * - 5
+     - never matches
+     - replace reject
+   * - 6
+     - never matches
+     - cancel reject
+   * - 7
+     - never matches
+     - never matches
+
 Fields
 ~~~~~~
 
@@ -704,8 +735,12 @@ Control
 Host writes to templates, session config, cancel images, instrument config and account config go to
 the shadow bank. A write of ``COMMIT`` in cycle w flips the active bank for every message whose
 first beat is in c0 >= w + 4, and for no message before. Host table writes to banked tables are
-held for 24 cycles after a commit, until every message that sampled the old bank has read its
-tables (``STATUS.SHADOW_HOLD``). Software brings the new shadow bank up to date itself.
+held for 24 cycles after a commit, until every order-side message that sampled the old bank has
+read its tables (``STATUS.SHADOW_HOLD``). Software brings the new shadow bank up to date itself.
+A report reads its template and session entry when its extraction starts, which for a long or
+gapped report can fall after the hold. Software therefore leaves the report templates and the
+session layouts of the old bank unchanged until every report whose first beat came before the
+commit has been counted.
 
 Reset and init
 ~~~~~~~~~~~~~~
@@ -722,10 +757,11 @@ Until it ends (``STATUS.INIT_DONE``) the stream ports are not ready and table co
 Host interface
 --------------
 
-The AXI4-Lite slave accepts a write when both ``awvalid`` and ``wvalid`` are high, raising
-``awready`` and ``wready`` together for one cycle. That cycle is the write cycle w. ``bvalid``
-follows in the next cycle and holds until ``bready``. A read is accepted when ``arvalid`` is high
-and no read response is waiting, and ``rvalid`` follows in the next cycle. A write and a read can
+The AXI4-Lite slave accepts a write when both ``awvalid`` and ``wvalid`` are high and no write
+response is waiting, raising ``awready`` and ``wready`` together for one cycle. That cycle is the
+write cycle w. ``bvalid`` follows in the next cycle and holds until ``bready``. A read is accepted
+when ``arvalid`` is high and no read response is waiting, and ``rvalid`` follows in the next cycle.
+Address bits 1 and 0 are ignored. A write and a read can
 be accepted in the same cycle, and they do not order against each other. A read of an unmapped
 address returns 0 with ``SLVERR``. A write to an unmapped or read-only address, a write with
 ``wstrb`` other than ``4'hF``, a table command while a table access is busy, with an unknown table

@@ -6,7 +6,7 @@ package ptg_hash_pkg;
   localparam int POSITION_KEY_BITS = 28;
   localparam int POSITION_HASH_BITS = 11;
 
-  localparam logic [69:0] BOOK_LEFT_ROWS [13] = '{
+  localparam logic [69:0] BOOK_LEFT_ROWS[13] = '{
       70'h2d64f0eeb9026e6076,
       70'h36305f050c368dcc74,
       70'h2c97101dce4e7bfb79,
@@ -22,7 +22,7 @@ package ptg_hash_pkg;
       70'h3d0d0981e8c1fa7be4
   };
 
-  localparam logic [69:0] BOOK_RIGHT_ROWS [13] = '{
+  localparam logic [69:0] BOOK_RIGHT_ROWS[13] = '{
       70'h195bc77ac92595f3fb,
       70'h1c1127fd049d8fbb51,
       70'h27a6b2eab1ee295507,
@@ -38,7 +38,7 @@ package ptg_hash_pkg;
       70'h083158abb82fefd362
   };
 
-  localparam logic [27:0] POSITION_ROWS [11] = '{
+  localparam logic [27:0] POSITION_ROWS[11] = '{
       28'hd7e494a,
       28'h36fa758,
       28'hdc7ae16,

@@ -82,13 +82,13 @@ package ptg_pkg;
   } order_kind_e;
 
   typedef enum logic [2:0] {
-    REPORT_NEW_ACK      = 3'd0,
-    REPORT_FILL         = 3'd1,
-    REPORT_CANCEL       = 3'd2,
-    REPORT_REJECT       = 3'd3,
-    REPORT_REPLACE_ACK  = 3'd4,
-    REPORT_REPLACE_REJ  = 3'd5,
-    REPORT_CANCEL_REJ   = 3'd6
+    REPORT_NEW_ACK     = 3'd0,
+    REPORT_FILL        = 3'd1,
+    REPORT_CANCEL      = 3'd2,
+    REPORT_REJECT      = 3'd3,
+    REPORT_REPLACE_ACK = 3'd4,
+    REPORT_REPLACE_REJ = 3'd5,
+    REPORT_CANCEL_REJ  = 3'd6
   } report_kind_e;
 
   localparam int NUM_REPORT_KINDS = 7;
@@ -261,21 +261,21 @@ package ptg_pkg;
   localparam int POSITION_ENTRY_WIDTH = $bits(position_t);
 
   typedef struct packed {
-    logic [NOTIONAL_WIDTH-1:0]     pending_notional;
-    logic signed [PRICE_WIDTH-1:0] pending_price;
-    logic [QUANTITY_WIDTH-1:0]     pending_quantity;
-    logic                          pending_valid;
-    logic [NOTIONAL_WIDTH-1:0]     open_notional;
-    logic signed [PRICE_WIDTH-1:0] price;
-    logic [QUANTITY_WIDTH-1:0]     open_quantity;
-    logic [15:0]                   position_slot;
-    side_e                         side;
+    logic [NOTIONAL_WIDTH-1:0]      pending_notional;
+    logic signed [PRICE_WIDTH-1:0]  pending_price;
+    logic [QUANTITY_WIDTH-1:0]      pending_quantity;
+    logic                           pending_valid;
+    logic [NOTIONAL_WIDTH-1:0]      open_notional;
+    logic signed [PRICE_WIDTH-1:0]  price;
+    logic [QUANTITY_WIDTH-1:0]      open_quantity;
+    logic [15:0]                    position_slot;
+    side_e                          side;
     logic [INSTRUMENT_ID_WIDTH-1:0] instrument;
-    logic [ACCOUNT_ID_WIDTH-1:0]   account;
-    logic [CLORDID_WIDTH-1:0]      clordid;
-    logic [SESSION_WIDTH-1:0]      session;
-    logic                          ended;
-    logic                          live;
+    logic [ACCOUNT_ID_WIDTH-1:0]    account;
+    logic [CLORDID_WIDTH-1:0]       clordid;
+    logic [SESSION_WIDTH-1:0]       session;
+    logic                           ended;
+    logic                           live;
   } order_entry_t;
 
   localparam int ORDER_ENTRY_WIDTH = $bits(order_entry_t);

@@ -36,7 +36,7 @@ def rows(seed, key_bits, count):
 
 
 def emit(name, key_bits, values):
-    lines = [f"  localparam logic [{key_bits - 1}:0] {name} [{len(values)}] = '{{"]
+    lines = [f"  localparam logic [{key_bits - 1}:0] {name}[{len(values)}] = '{{"]
     for index, value in enumerate(values):
         sep = "," if index + 1 < len(values) else ""
         lines.append(f"      {key_bits}'h{value:0{(key_bits + 3) // 4}x}{sep}")

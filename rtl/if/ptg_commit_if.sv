@@ -15,6 +15,20 @@ interface ptg_commit_if;
   logic           apply;
   logic           apply_release;
 
-  modport sequencer(output c0, output source, input c1_valid, input c1_fail, output apply, output apply_release);
-  modport unit(input c0, input source, output c1_valid, output c1_fail, input apply, input apply_release);
+  modport sequencer(
+      output c0,
+      output source,
+      input c1_valid,
+      input c1_fail,
+      output apply,
+      output apply_release
+  );
+  modport unit(
+      input c0,
+      input source,
+      output c1_valid,
+      output c1_fail,
+      input apply,
+      input apply_release
+  );
 endinterface

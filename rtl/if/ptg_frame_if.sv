@@ -3,8 +3,8 @@ interface ptg_frame_if;
 
   // message start, in c0 + 1
   logic                        start;
-  logic [SESSION_WIDTH-1:0]    start_session;
-  logic [TIME_WIDTH-1:0]       start_time;
+  logic [   SESSION_WIDTH-1:0] start_session;
+  logic [      TIME_WIDTH-1:0] start_time;
   logic                        start_bank;
 
   // framing result, c24 for orders and r_sched + 1 for reports

@@ -2,39 +2,39 @@ interface ptg_record_if;
   import ptg_pkg::*;
 
   // keys and fields, c14 for orders
-  logic                            key_valid;
-  logic [SESSION_WIDTH-1:0]        session;
-  logic [TIME_WIDTH-1:0]           timestamp;
-  logic                            bank;
-  logic                            matched;
-  logic [TEMPLATE_INDEX_WIDTH-1:0] template_index;
-  logic [2:0]                      kind;
-  logic                            template_parity_error;
-  logic                            session_parity_error;
-  logic                            session_enable;
-  logic [LAYOUT_WIDTH-1:0]         layout;
-  logic                            truncated;
-  logic [7:0]                      min_length;
-  logic [7:0]                      max_length;
-  logic                            length_present;
-  logic [8:0]                      length_value;
-  logic [NUM_FIELDS-1:0]           present;
-  logic [ACCOUNT_ID_WIDTH-1:0]     account;
-  logic                            account_in_range;
-  logic [INSTRUMENT_ID_WIDTH-1:0]  instrument;
-  logic                            instrument_in_range;
-  logic [CLORDID_WIDTH-1:0]        clordid;
-  side_e                           side;
-  logic                            side_valid;
-  logic [QUANTITY_WIDTH-1:0]       quantity;
-  logic                            quantity_valid;
-  logic                            locate;
+  logic                                   key_valid;
+  logic        [       SESSION_WIDTH-1:0] session;
+  logic        [          TIME_WIDTH-1:0] timestamp;
+  logic                                   bank;
+  logic                                   matched;
+  logic        [TEMPLATE_INDEX_WIDTH-1:0] template_index;
+  logic        [                     2:0] kind;
+  logic                                   template_parity_error;
+  logic                                   session_parity_error;
+  logic                                   session_enable;
+  logic        [        LAYOUT_WIDTH-1:0] layout;
+  logic                                   truncated;
+  logic        [                     7:0] min_length;
+  logic        [                     7:0] max_length;
+  logic                                   length_present;
+  logic        [                     8:0] length_value;
+  logic        [          NUM_FIELDS-1:0] present;
+  logic        [    ACCOUNT_ID_WIDTH-1:0] account;
+  logic                                   account_in_range;
+  logic        [ INSTRUMENT_ID_WIDTH-1:0] instrument;
+  logic                                   instrument_in_range;
+  logic        [       CLORDID_WIDTH-1:0] clordid;
+  side_e                                  side;
+  logic                                   side_valid;
+  logic        [      QUANTITY_WIDTH-1:0] quantity;
+  logic                                   quantity_valid;
+  logic                                   locate;
 
   // scaled price, c19 for orders, and report validity
-  logic                            price_valid;
-  logic signed [PRICE_WIDTH-1:0]   price;
-  logic                            price_saturated;
-  logic                            report_invalid;
+  logic                                   price_valid;
+  logic signed [         PRICE_WIDTH-1:0] price;
+  logic                                   price_saturated;
+  logic                                   report_invalid;
 
   modport source(
       output key_valid,

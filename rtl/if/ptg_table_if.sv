@@ -2,16 +2,16 @@ interface ptg_table_if;
   import ptg_pkg::*;
 
   // one host access at a time, request held until ack
-  logic                         request;
-  logic                         write;
-  logic                         inject;
-  logic                         bank;
-  table_e                       table_id;
-  logic [TABLE_INDEX_WIDTH-1:0] index;
-  logic [STAGING_WIDTH-1:0]     write_data;
-  logic                         ack;
-  logic [STAGING_WIDTH-1:0]     read_data;
-  logic                         parity_error;
+  logic                           request;
+  logic                           write;
+  logic                           inject;
+  logic                           bank;
+  table_e                         table_id;
+  logic   [TABLE_INDEX_WIDTH-1:0] index;
+  logic   [    STAGING_WIDTH-1:0] write_data;
+  logic                           ack;
+  logic   [    STAGING_WIDTH-1:0] read_data;
+  logic                           parity_error;
 
   modport host(
       output request,

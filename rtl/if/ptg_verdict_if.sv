@@ -2,21 +2,21 @@ interface ptg_verdict_if;
   import ptg_pkg::*;
 
   // one verdict per message, c27 for orders
-  logic                            valid;
-  logic                            release_message;
-  reason_e                         reason;
-  logic [SESSION_WIDTH-1:0]        session;
-  logic [TIME_WIDTH-1:0]           timestamp;
-  logic                            matched;
-  logic [TEMPLATE_INDEX_WIDTH-1:0] template_index;
-  logic [2:0]                      kind;
-  logic [BYTE_COUNT_WIDTH-1:0]     byte_count;
-  logic [CLORDID_WIDTH-1:0]        clordid;
-  logic [ACCOUNT_ID_WIDTH-1:0]     account;
-  logic [INSTRUMENT_ID_WIDTH-1:0]  instrument;
-  side_e                           side;
-  logic [QUANTITY_WIDTH-1:0]       quantity;
-  logic signed [PRICE_WIDTH-1:0]   price;
+  logic                                   valid;
+  logic                                   release_message;
+  reason_e                                reason;
+  logic        [       SESSION_WIDTH-1:0] session;
+  logic        [          TIME_WIDTH-1:0] timestamp;
+  logic                                   matched;
+  logic        [TEMPLATE_INDEX_WIDTH-1:0] template_index;
+  logic        [                     2:0] kind;
+  logic        [    BYTE_COUNT_WIDTH-1:0] byte_count;
+  logic        [       CLORDID_WIDTH-1:0] clordid;
+  logic        [    ACCOUNT_ID_WIDTH-1:0] account;
+  logic        [ INSTRUMENT_ID_WIDTH-1:0] instrument;
+  side_e                                  side;
+  logic        [      QUANTITY_WIDTH-1:0] quantity;
+  logic signed [         PRICE_WIDTH-1:0] price;
 
   modport source(
       output valid,

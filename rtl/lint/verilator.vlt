@@ -25,3 +25,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*account*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*instrument*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*quantity*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*price*"
+
+// The staging window and the table index are sized for every table, and the lookup's own tables
+// use only their low bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_table_if.sv" -match "*write_data*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_table_if.sv" -match "*index*"
+
+// The checks keep their own stage timing, so only the bound checker reads this strobe.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_config_if.sv" -match "*'valid'*"
