@@ -566,8 +566,7 @@ package ptg_model_pkg;
     function int expected_write_response(longint cycle, bit [11:0] address, bit [31:0] data,
                                          bit [3:0] strobe);
       if (strobe != 4'hf) return RespSlverr;
-      if (address >= RegData0 && address < RegData0 + 4 * STAGING_WORDS && address[1:0] == 0)
-        return RespOkay;
+      if (address >= RegData0 && address < RegData0 + 4 * STAGING_WORDS) return RespOkay;
       case (address)
         RegControl, RegCommit, RegIrqStatus, RegIrqMask, RegParityLog, RegParityInject,
         RegTableIndex, RegKillControl, RegAccountKillIndex:
@@ -589,8 +588,10 @@ package ptg_model_pkg;
 
     function string host_write(longint cycle, bit [11:0] address, bit [31:0] data,
                                bit [3:0] strobe, bit [1:0] response);
-      int expected = expected_write_response(cycle, address, data, strobe);
+      int expected;
       string error = "";
+      address[1:0] = 2'b00;
+      expected = expected_write_response(cycle, address, data, strobe);
       if (expected >= 0 && response != 2'(expected))
         error = $sformatf("write 0x%03h data 0x%08h strobe %b in cycle %0d: response %0d, expected %0d",
                           address, data, strobe, cycle, response, expected);
@@ -649,6 +650,7 @@ package ptg_model_pkg;
       bit [31:0] expected;
       bit [1:0] expected_response = RespOkay;
       bit [31:0] care = '1;
+      address[1:0] = 2'b00;
       if (address == RegStatus) begin
         bit table_known = idle_seen >= last_table_command ||
             cycle - last_table_command > TableAccessLimit + ShadowHoldCycles;

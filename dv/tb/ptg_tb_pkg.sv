@@ -673,7 +673,7 @@ package ptg_tb_pkg;
       last_activity = e.respond;
       if (e.write) begin
         text = model.host_write(e.accept, e.address, e.data, e.strobe, e.response);
-        if (e.address == RegTableControl && e.response == RespOkay &&
+        if ({e.address[11:2], 2'b00} == RegTableControl && e.response == RespOkay &&
             int'(e.data[12:8]) == TableReferencePrice)
           ref_host_windows.push_back(e.accept);
       end else begin

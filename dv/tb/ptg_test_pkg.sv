@@ -1556,6 +1556,15 @@ package ptg_test_pkg;
       reg_write(RegId, 32'h1, RespSlverr);
       write(RegIrqMask, 32'h3, response, accept, 4'h7);
       reg_check(RegIrqMask, 32'h0, "IRQ_MASK after a partial write");
+
+      // address bits 1 and 0 are ignored
+      reg_check(RegId | 12'h3, IdValue, "ID at an unaligned address");
+      reg_write(RegIrqMask | 12'h2, 32'h3);
+      reg_check(RegIrqMask | 12'h1, 32'h3, "IRQ_MASK written and read at unaligned addresses");
+      reg_write(RegIrqMask, 32'h0);
+      reg_write(RegCommit | 12'h1, 32'h0);
+      read(RegData0 + 12'h2, data, response);
+      read(12'h00e, data, response);
       reg_write(RegTableIndex, 32'(num_instruments));
       reg_write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, RespSlverr);
       reg_write(RegTableIndex, 32'h0);

@@ -264,6 +264,13 @@ module tb_ptg_checks;
       result.parity_table = TABLE_ACCOUNT_CONFIG;
       result.parity_index = 20'(message.account);
     end
+
+    // a framing fault uses only the session entry
+    if (message.fault) begin
+      result.parity_event = session_bad;
+      result.parity_table = TABLE_SESSION_CONFIG;
+      result.parity_index = 20'(message.session);
+    end
     return result;
   endfunction
 
