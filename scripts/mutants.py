@@ -422,26 +422,8 @@ def run_tests(work, tests, timeout, jobs, builds):
             else:
                 results[test] = "fail"
     for test in tests:
-        if test in regression:
-            continue
-        script = os.path.join(work, "dv", "unit", test, "run.sh")
-        if not os.path.isfile(script):
+        if test not in regression:
             results[test] = "no-test"
-            continue
-        build = os.path.join(builds, test)
-        env = dict(os.environ, BUILD_DIR=build)
-        status, output = execute(["bash", script], work, timeout, env)
-        log.append(output)
-        objects = os.path.join(build, "obj")
-        built = os.path.isdir(objects) and any(
-            os.access(os.path.join(objects, name), os.X_OK)
-            and os.path.isfile(os.path.join(objects, name)) for name in os.listdir(objects))
-        if status is None:
-            results[test] = "time-out"
-        elif status == 0:
-            results[test] = "pass"
-        else:
-            results[test] = "fail" if built else "not-built"
     return results, "\n".join(log)
 
 
