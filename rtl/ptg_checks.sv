@@ -10,6 +10,11 @@ module ptg_checks
           ptg_check_if.source  check
 );
 
+  // the notional and collar results must land in the cycle of the framing result
+  if (C_PRICE + MUL_SAT_LATENCY != C_STATIC) begin : g_latency_mismatch
+    $error("ptg_checks: C_PRICE + MUL_SAT_LATENCY must equal C_STATIC");
+  end
+
   localparam int ConfigStage = C_CONFIG - C_KEYS;
   localparam int PriceStage = C_PRICE - C_KEYS;
   localparam logic signed [NOTIONAL_WIDTH-1:0] NotionalMax = {1'b0, {(NOTIONAL_WIDTH - 1) {1'b1}}};

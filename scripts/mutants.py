@@ -449,7 +449,11 @@ def run_mutant(row, build, timeout, jobs, baseline):
         lines = handle.read().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line-gone", f"line {number} no longer reads as drawn"
+        # a line moved by edits elsewhere in the file is still the drawn line when it is unique
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line-gone", f"line {number} no longer reads as drawn"
+        number = matches[0]
     line = lines[number - 1]
     lines[number - 1] = line[:len(line) - len(line.lstrip())] + row["new"]
     with open(path, "w") as handle:
