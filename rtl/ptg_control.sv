@@ -397,7 +397,7 @@ module ptg_control
   assign inject_arm   = inject_arm_q;
   assign inject_table = inject_table_q;
 
-  // interrupts, only the parity source exists so far
+  // interrupts
   logic irq_parity;
   logic [IrqBits-1:0] irq_mask;
   logic [IrqBits-1:0] irq_status;
@@ -407,7 +407,10 @@ module ptg_control
       irq_parity <= 1'b0;
       irq_mask   <= '0;
     end else begin
-      irq_parity <= (irq_parity && !(irq_status_write && write_data[0])) || parity_logged;
+      // A log clear in the same cycle must not swallow the interrupt of an event that found the
+      // log empty.
+      irq_parity <= (irq_parity && !(irq_status_write && write_data[0]))
+          || (first_valid_q && !log_valid);
       if (irq_mask_write) begin
         irq_mask <= write_data[IrqBits-1:0];
       end

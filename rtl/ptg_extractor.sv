@@ -278,6 +278,7 @@ module ptg_extractor
   logic [NUM_FIELDS-1:0] raw_present;
   logic [NUM_FIELDS-1:0] raw_truncated;
   logic raw_template_parity_error;
+  logic report_fault;
 
   field_bytes_t field_bytes[NUM_FIELDS];
   logic [NUM_FIELDS-1:0] field_truncated;
@@ -315,7 +316,8 @@ module ptg_extractor
         raw_present[f] <= pick_template.fields[f].present;
       end
       raw_truncated <= field_truncated;
-      raw_template_parity_error <= pick_matched && (^pick_template) != pick_parity;
+      // a report with a framing fault uses no template, as an order does
+      raw_template_parity_error <= pick_matched && (^pick_template) != pick_parity && !report_fault;
     end
   end
 
@@ -412,6 +414,7 @@ module ptg_extractor
 
   if (ORDER_SIDE) begin : g_order_validity
     assign report_invalid = 1'b0;
+    assign report_fault   = 1'b0;
   end else begin : g_report_validity
     logic [BYTE_COUNT_WIDTH-1:0] job_byte_count;
     logic job_fault;
@@ -430,6 +433,8 @@ module ptg_extractor
         key_fault <= job_fault;
       end
     end
+
+    assign report_fault = job_fault;
 
     assign length_fault = key_byte_count < record.min_length
         || key_byte_count > record.max_length

@@ -549,7 +549,9 @@ module tb_ptg_extractor;
     e.kind = entry.kind;
     e.min_length = entry.min_length;
     e.max_length = entry.max_length;
-    e.template_parity_error = e.matched && template_corrupt[side][m.bank][e.template_index];
+    // a report with a framing fault uses no template
+    e.template_parity_error = e.matched && template_corrupt[side][m.bank][e.template_index]
+        && !(side != OrderSide && m.fault);
     e.truncated = 1'b0;
 
     for (int f = 0; f < NUM_FIELDS; f++) begin

@@ -101,5 +101,11 @@ ready). Synthesis, timing and layout figures are not measured yet.
 - Coverage, formal proofs, synthesis timing and layout (`make synth`, `make pnr`) are not run in
   CI and have no results yet. The targets on kill timing, mass-cancel rate and commit timing of
   the state units are unmet until those units exist.
+- A parity event in the cycle before a `PARITY_LOG` clear lost its interrupt. This is fixed, but
+  no directed test places an event and a clear in those two cycles yet.
+- Timing is not closed. Review estimates flag the host read of the flop tables (a 128:1 mux, the
+  staging rearrangement and a 524-bit parity in one cycle), the parity of a staged table write
+  computed from the AXI4-Lite input, and the fan-out of the counter clear and of the template
+  bank and slot selects. No synthesized timing report exists yet.
 - CI runs longer than its ten-minute aim, because each top-level testbench build takes three to
   six minutes of C++ compilation and every mutant is a separate build.
