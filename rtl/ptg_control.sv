@@ -467,24 +467,28 @@ module ptg_control
 
   // read mux, registered in the host interface
   // CANCELS_GENERATED and REPORTS_UNKNOWN read zero until the state units exist
-  logic [31:0] counter_value;
+  localparam int CounterWords = 64;
+  localparam int VerdictWord = int'(OffsetVerdictCount[7:2]);
+  localparam int ReportsInvalidWord = int'(OffsetReportsInvalid[7:2]);
+  localparam int ReportsByKindWord = int'(OffsetReportsByKind[7:2]);
+
+  typedef logic [31:0][31:0] staging_words_t;
+
+  logic [CounterWords-1:0][31:0] counter_words;
+  staging_words_t staging_words;
 
   always_comb begin
-    counter_value = '0;
+    counter_words = '0;
     for (int r = 0; r < NUM_REASONS; r++) begin
-      if (read_address == OffsetVerdictCount + address_t'(4 * r)) begin
-        counter_value = verdict_count[r];
-      end
+      counter_words[VerdictWord+r] = verdict_count[r];
     end
-    if (read_address == OffsetReportsInvalid) begin
-      counter_value = reports_invalid;
-    end
+    counter_words[ReportsInvalidWord] = reports_invalid;
     for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
-      if (read_address == OffsetReportsByKind + address_t'(4 * k)) begin
-        counter_value = reports_by_kind[k];
-      end
+      counter_words[ReportsByKindWord+k] = reports_by_kind[k];
     end
   end
+
+  assign staging_words = staging_words_t'(1024'(staging));
 
   always_comb begin
     read_data  = '0;
@@ -504,13 +508,9 @@ module ptg_control
       OffsetTableIndex: read_data = 32'(table_index);
       default: begin
         if (in_staging(read_address)) begin
-          for (int word = 0; word < STAGING_WORDS; word++) begin
-            if (read_address == OffsetData + address_t'(4 * word)) begin
-              read_data = staging[32*word+:32];
-            end
-          end
+          read_data = staging_words[read_address[6:2]];
         end else if (read_address[11:8] == OffsetCounters[11:8]) begin
-          read_data = counter_value;
+          read_data = counter_words[read_address[7:2]];
         end else begin
           read_error = 1'b1;
         end

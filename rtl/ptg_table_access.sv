@@ -76,7 +76,8 @@ module ptg_table_access
   typedef enum logic [1:0] {
     ACCESS_IDLE,
     ACCESS_START,
-    ACCESS_REQUEST
+    ACCESS_REQUEST,
+    ACCESS_FINISH
   } access_state_e;
 
   // staging window to entry
@@ -289,7 +290,6 @@ module ptg_table_access
   logic [4:0] access_table;
   logic [TABLE_INDEX_WIDTH-1:0] access_index;
   entry_bits_t write_entry;
-  logic write_parity;
   logic access_banked;
   logic access_flop;
   logic held;
@@ -319,8 +319,7 @@ module ptg_table_access
 
   always_ff @(posedge clk) begin
     if (command_valid) begin
-      write_entry  <= command_entry;
-      write_parity <= ^command_entry;
+      write_entry <= command_entry;
     end
   end
 
@@ -343,15 +342,18 @@ module ptg_table_access
           end
         end
         ACCESS_START: begin
-          if (execute) begin
-            state <= access_flop ? ACCESS_IDLE : ACCESS_REQUEST;
+          if (execute && !access_flop) begin
+            state <= ACCESS_REQUEST;
+          end else if (execute) begin
+            state <= access_write ? ACCESS_IDLE : ACCESS_FINISH;
           end
         end
         ACCESS_REQUEST: begin
           if (lookup_table.ack) begin
-            state <= ACCESS_IDLE;
+            state <= access_write ? ACCESS_IDLE : ACCESS_FINISH;
           end
         end
+        ACCESS_FINISH: state <= ACCESS_IDLE;
         default: state <= ACCESS_IDLE;
       endcase
     end
@@ -406,7 +408,7 @@ module ptg_table_access
 
   logic stored_parity;
 
-  assign stored_parity = write_parity ^ inject_hit;
+  assign stored_parity = ^write_entry ^ inject_hit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -486,7 +488,6 @@ module ptg_table_access
   // host read of a flop table
   entry_bits_t flop_bits;
   logic flop_parity;
-  logic flop_parity_error;
 
   always_comb begin
     flop_bits   = '0;
@@ -512,7 +513,29 @@ module ptg_table_access
     endcase
   end
 
-  assign flop_parity_error = flop_parity != ^flop_bits;
+  // The entry read is registered and its parity checked in the next cycle, so that the entry mux
+  // and the parity tree are in separate stages. TABLE_BUSY covers that extra cycle.
+  logic read_done;
+  logic read_finish;
+  entry_bits_t read_entry;
+  logic read_flop;
+  logic read_parity;
+  logic read_owner_error;
+  logic read_error;
+
+  assign read_done   = flop_read || (request_done && !access_write);
+  assign read_finish = state == ACCESS_FINISH;
+
+  always_ff @(posedge clk) begin
+    if (read_done) begin
+      read_entry       <= flop_read ? flop_bits : lookup_table.read_data[EntryWidth-1:0];
+      read_flop        <= flop_read;
+      read_parity      <= flop_parity;
+      read_owner_error <= lookup_table.parity_error;
+    end
+  end
+
+  assign read_error = read_flop ? read_parity != ^read_entry : read_owner_error;
 
   // staging window and index
   staging_t staging_q;
@@ -522,12 +545,9 @@ module ptg_table_access
     if (!rst_n) begin
       staging_q      <= '0;
       table_parity_q <= 1'b0;
-    end else if (flop_read) begin
-      staging_q      <= entry_to_staging(access_table, flop_bits);
-      table_parity_q <= flop_parity_error;
-    end else if (request_done && !access_write) begin
-      staging_q      <= entry_to_staging(access_table, lookup_table.read_data[EntryWidth-1:0]);
-      table_parity_q <= lookup_table.parity_error;
+    end else if (read_finish) begin
+      staging_q      <= entry_to_staging(access_table, read_entry);
+      table_parity_q <= read_error;
     end else if (data_write) begin
       staging_q[{data_word, 5'd0}+:32] <= write_value;
     end
@@ -556,8 +576,7 @@ module ptg_table_access
       parity_table_q <= TABLE_ORDER_TEMPLATE;
       parity_index_q <= '0;
     end else begin
-      parity_event_q <= (flop_read && flop_parity_error)
-          || (request_done && !access_write && lookup_table.parity_error);
+      parity_event_q <= read_finish && read_error;
       parity_table_q <= table_e'(access_table);
       parity_index_q <= access_index;
     end

@@ -1420,9 +1420,9 @@ module tb_ptg_control;
     fork
       write_ok(RegTableControl, {19'd0, 5'd2, 6'd0, 1'b0, 1'b0});
       begin
-        // the host event of a flop-table read is raised two cycles after TABLE_CONTROL
+        // the host event of a flop-table read is raised three cycles after TABLE_CONTROL
         do @(posedge clk); while (!s_axil_awready);
-        @(posedge clk);
+        repeat (2) @(posedge clk);
         report_record.price_valid    <= 1'b1;
         report_record.report_invalid <= 1'b1;
         order_parity.event_valid     <= 1'b1;
@@ -1453,6 +1453,62 @@ module tb_ptg_control;
     read_expect(RegParityInject, 32'h109, Okay);
     write_ok(RegParityInject, 32'd0);
     read_expect(RegParityInject, 32'd0, Okay);
+  endtask
+
+  task automatic test_log_clear_race();
+    logic [31:0] value;
+    logic [31:0] count_before;
+    longint unsigned strobe_cycle;
+    longint signed distance;
+    bit hit_previous_cycle;
+    int unsigned saved_gap;
+    saved_gap = valid_gap_max;
+    valid_gap_max = 0;
+    hit_previous_cycle = 0;
+    write_ok(RegIrqMask, 32'd1);
+
+    // sweep the event strobe around the acceptance of a PARITY_LOG write, log empty throughout
+    for (int round = 0; round < 3; round++) begin
+      for (int delay = 0; delay < 8; delay++) begin
+        write_ok(RegParityLog, 32'd0);
+        write_ok(RegIrqStatus, 32'd1);
+        check(!irq, "irq before the log clear race");
+        read_value(RegParityCount, count_before);
+        fork
+          write_ok(RegParityLog, 32'd0);
+          begin
+            repeat (delay) @(posedge clk);
+            order_parity.event_valid <= 1'b1;
+            order_parity.table_id    <= TABLE_ACCOUNT_CONFIG;
+            order_parity.index       <= 20'(delay);
+            @(posedge clk);
+            strobe_cycle = cycle;
+            order_parity.event_valid <= 1'b0;
+          end
+        join
+        expected_parity_count++;
+        repeat (3) @(posedge clk);
+        distance = longint'(last_write_cycle) - longint'(strobe_cycle);
+        if (distance == 1) hit_previous_cycle = 1;
+        check(irq, $sformatf("irq low, event %0d cycles before the PARITY_LOG write", distance));
+        read_value(RegIrqStatus, value);
+        check(value[0], $sformatf(
+              "IRQ_STATUS.PARITY clear, event %0d cycles before the PARITY_LOG write", distance));
+        read_value(RegParityCount, value);
+        check(value == count_before + 1, $sformatf(
+              "PARITY_COUNT %0d, expected %0d, event %0d cycles before the PARITY_LOG write",
+              value,
+              count_before + 1,
+              distance
+              ));
+      end
+    end
+    check(hit_previous_cycle, "no event strobe fell in the cycle before the PARITY_LOG write");
+
+    write_ok(RegParityLog, 32'd0);
+    write_ok(RegIrqStatus, 32'd1);
+    write_ok(RegIrqMask, 32'd0);
+    valid_gap_max = saved_gap;
   endtask
 
   task automatic test_counters();
@@ -1643,6 +1699,8 @@ module tb_ptg_control;
     $display("control: shadow hold done, %0d checks failed", failed);
     test_parity();
     $display("control: parity done, %0d checks failed", failed);
+    test_log_clear_race();
+    $display("control: log clear race done, %0d checks failed", failed);
     test_counters();
     $display("control: counters done, %0d checks failed", failed);
     test_final_reset();
