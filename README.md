@@ -79,11 +79,12 @@ combinational loops, undriven or multiply driven nets), the mutation run of the 
 | Ingress backpressure under the same load | none | 0 boundary cycles with `tvalid` high and `tready` low | `make test` (`gate_latency`) |
 | Reports lost under the same load | none | 0 of 1,235 (counters equal the model) | `make test` (`gate_latency`) |
 | Return to exact latency after an egress stall of 1, 7 or 40 cycles under full load | every later message at 32 | first exact message 65 to 69 cycles after the stall ends, every later one exact | `make test` (`gate_latency_recovery`) |
-| Planted RTL faults caught | all drawn rows | 18 of 18 rows of the stateless units | `make mutants` |
+| Planted RTL faults caught | all drawn rows | 19 of 19 rows of the stateless units | `make mutants` |
+| Synthesis at full table sizes | | 536,048 cells including 232 `fakeram7_2048x39` macros, 841,667 um2 of which the macros take 778,000 um2 | `make synth` |
 
 The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
 random multi-session tests (`gate_random_1` to `gate_random_3`, both layouts, random egress
-ready). Synthesis, timing and layout figures are not measured yet.
+ready). Timing and layout figures are not measured yet, because no placement has been run.
 
 ## Known issues
 
@@ -98,14 +99,14 @@ ready). Synthesis, timing and layout figures are not measured yet.
   read its template after the hold, which the specification leaves to software.
 - The BOOK_FULL probability with 65,536 random keys is not measured, because the book is not
   built.
-- Coverage, formal proofs, synthesis timing and layout (`make synth`, `make pnr`) are not run in
-  CI and have no results yet. The targets on kill timing, mass-cancel rate and commit timing of
-  the state units are unmet until those units exist.
-- A parity event in the cycle before a `PARITY_LOG` clear lost its interrupt. This is fixed, but
-  no directed test places an event and a clear in those two cycles yet.
-- Timing is not closed. Review estimates flag the host read of the flop tables (a 128:1 mux, the
-  staging rearrangement and a 524-bit parity in one cycle), the parity of a staged table write
-  computed from the AXI4-Lite input, and the fan-out of the counter clear and of the template
-  bank and slot selects. No synthesized timing report exists yet.
+- Coverage, formal proofs and layout (`make pnr`) have not been run, and `make synth` is not part
+  of CI. The targets on kill timing, mass-cancel rate and the commit of state tables are unmet
+  until the state units exist. The table-commit target is measured for the config tables only
+  (`gate_commit`).
+- Timing is not closed, because no placed and buffered timing run exists. Review estimates still
+  flag the fan-out of the counter clear and of the template bank and slot selects, and the write
+  enables of the tiled SRAM macros (128 macros on one enable for the instrument config).
+- The extractor uses 128 independent 64:1 byte multiplexers (type fields and data fields), which a
+  word-aligned read and shift could cut by a factor of three to four.
 - CI runs longer than its ten-minute aim, because each top-level testbench build takes three to
   six minutes of C++ compilation and every mutant is a separate build.
