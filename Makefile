@@ -1,3 +1,5 @@
+MAKEFLAGS += --no-print-directory
+
 BUILD_DIR ?= $(CURDIR)/build
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
