@@ -446,7 +446,8 @@ like a new order with its new quantity and price, plus the book checks.
      - a new order for a pair that is not in the position table and whose bucket holds eight pairs
    * - 22
      - ``SHORT_SELL``
-     - a sell (not short sell) with quantity > net position - open sell quantity of the pair
+     - a sell (not short sell) whose quantity increase exceeds net position - open sell quantity of
+       the pair
    * - 23
      - ``EXPOSURE``
      - the reservation increase would take the account's open quantity or notional for the side
@@ -473,19 +474,27 @@ Every table entry carries even parity over its data bits, computed on write and 
 read. An order-side message uses its session config entry, and a message without a framing fault
 also uses its matched template and, for a new order or replace, the account config entry when ``ACCOUNT`` is
 present and in range, and the instrument config entry and the instrument's reference-price entry
-when ``INSTRUMENT`` is present and in range, plus the state entries it reads
-from the book, position, exposure and throttle tables. A parity error in any entry it uses rejects
-it with ``PARITY`` unless a lower code applies. Because the data of an entry is kept as written and
-only its parity is wrong, the other checks still see the stored data.
+when ``INSTRUMENT`` is present and in range, plus the state entries it reads. A matched new order,
+cancel or replace with ``CLORDID`` present reads every way of both of its book-index buckets and,
+when its key is found, that order's order-store entry. A new order or replace whose account and
+instrument are present and in range also reads every way of its pair's position bucket and its
+account's exposure entry. A parity error in any entry it uses rejects it with ``PARITY`` unless a
+lower code applies. Because the data of an entry is kept as written and only its parity is wrong,
+the other checks still see the stored data.
 
 Every parity event is counted in ``PARITY_COUNT``. A parity event is one order-side message or
 report with at least one bad entry in use, or one host read of a bad entry. The first event after
 ``PARITY_LOG`` was cleared is logged with its table and index (for a message, the bad entry with
 the lowest table number) and sets ``IRQ_STATUS.PARITY``.
 
-A report with a parity error in an entry it uses is not applied, is counted in
-``REPORTS_INVALID``, and sets the kill of its account, or the global kill when the account is not
-known or its entry is the bad one.
+A valid report reads both book-index buckets of its key and, when the key is found, the order's
+order-store entry, its account's exposure entry and every way of its pair's position bucket. A
+report with a parity error in an entry it uses is not applied and is counted in
+``REPORTS_INVALID``. A bad book-index way or order-store entry sets the global kill, because the
+order's account cannot be trusted, and a bad exposure or position entry sets the kill of the
+order's account. The kill takes effect as if written through ``KILL_CONTROL`` 2 cycles after the
+report's commit. The scope lists are not read by messages or reports. A parity error found while
+they are updated is a parity event of its own, logged as table 13.
 
 Reference prices
 ----------------
@@ -599,9 +608,13 @@ cycle r_end in which its ``tlast`` is transferred. Reports are scheduled in arri
 r_sched = max(r_end, r_sched of the previous report + 6), so at most one report enters the
 extractor every six cycles. A framing fault, truncation, length fault, missing template match,
 parity error or field error makes the report invalid (a report uses the bank that was active in
-the cycle of its first beat): it is counted in ``REPORTS_INVALID`` and not
-applied. ``SESSION.ENABLE`` does not apply to reports. A valid report is counted in
-``REPORTS_BY_KIND`` of its kind.
+the cycle of its first beat). ``SESSION.ENABLE`` does not apply to reports.
+
+Three counters follow a report. ``REPORTS_BY_KIND`` counts every report that extracts without a
+fault, by kind. ``REPORTS_INVALID`` counts every report that does not, and every report that is
+not applied because an entry it uses has a parity error. ``REPORTS_UNKNOWN`` counts every
+report that extracts without a fault but finds no order to apply to (see the open-order book).
+An invalid report reads no state and changes nothing.
 
 State and commit order
 ----------------------
@@ -610,86 +623,130 @@ All state lives in tables that only a commit changes. Every operation that reads
 has one commit cycle, and the serialization order is the order of commit cycles.
 
 * An order-side message commits in c25, whatever its kind or verdict.
-* A report is ready in r_sched + **T_R** with **T_R = 24**. A host write to a state table accepted
-  in cycle w is ready in w + **T_H** with **T_H = 4**. Reports and host state writes are served in
-  order of their ready cycles, a report first on a tie. Each commits in the first cycle at or after
-  its ready cycle that is at least 2 cycles from every order commit and at least 2 cycles after the
-  previous served commit.
-* A host read of a state table and a walker visit take effect in any cycle, read only, and see
-  every commit before them.
+* Every report, valid or not, is ready in r_sched + **T_R** with **T_R = 24**. A host write to a
+  state table (account exposure or position) whose ``TABLE_CONTROL`` write is accepted in cycle w
+  is ready in w + **T_H** with **T_H = 4**. Reports and host state writes are served in order of
+  their ready cycles, a report first on a tie. Each commits in the first cycle at or after its
+  ready cycle that is at least 2 cycles from every order commit and at least 2 cycles after the
+  previous served commit. The delay from ready to commit is at most 8 cycles.
+* A host read of a state table returns the entry as left by every commit before the
+  ``TABLE_CONTROL`` write, and may or may not include commits made while ``TABLE_BUSY`` is set.
 
-An order's state checks use the state left by every commit before c25, including those of the
-orders just before it. The state changes of a rejected message are discarded.
+An operation sees the state left by every commit before its own, including those of the orders
+just before it. The state changes of a rejected order-side message, an invalid report and a report
+with a parity error are discarded.
+
+Reports are expected to answer messages that have left the egress. A report is applied as
+specified below when the new order that inserted its key, and any replace whose pending values it
+uses, committed at least 32 cycles before the report. Otherwise the gate either applies it as
+specified or counts it in ``REPORTS_UNKNOWN`` without effect. No exchange can produce this case,
+because an order-side message leaves the egress 7 cycles after its commit and a report commits at
+least 25 cycles after its ``tlast``.
 
 Open-order book
 ~~~~~~~~~~~~~~~
 
-The book holds up to ``NUM_ORDERS`` live orders keyed by (session, client order ID). The index is
-two-choice: each half has ``NUM_BOOK_BUCKETS`` buckets of eight ways. The key is the 70-bit value
-{session, client order ID} with the session in the upper bits. Bucket bit *r* of the left half is
-the parity of (key AND ``BOOK_LEFT_ROWS[r]``), and likewise for the right half with
-``BOOK_RIGHT_ROWS``. A table of ``2^n`` buckets uses rows 0 to n - 1. The row constants are listed
-in the appendix. An insert goes to the half whose bucket holds fewer keys, the left on a tie. A new
-order fails with ``BOOK_FULL`` when both of its buckets hold eight keys or no order slot is free.
+The book holds up to ``NUM_ORDERS`` orders keyed by (session, client order ID). Each order lives in
+one order-store slot. The index is two-choice: each half has ``NUM_BOOK_BUCKETS`` buckets of eight
+ways, and a way holds a key and its slot. The key is the 70-bit value {session, client order ID}
+with the session in the upper bits. Bucket bit *r* of the left half is the parity of (key AND
+``BOOK_LEFT_ROWS[r]``), and likewise for the right half with ``BOOK_RIGHT_ROWS``. A table of
+``2^n`` buckets uses rows 0 to n - 1. The row constants are listed in the appendix.
 
-A book entry reserves rq = max(open quantity, pending quantity) and rn = max(open notional, pending
-notional) while a replace is pending, and its open values otherwise. Open notional is quantity x
-abs(price), saturated to 2^63 - 1.
+A new order is inserted into the half whose bucket holds fewer keys (the left half on a tie), in
+the lowest-numbered empty way of that bucket. Its slot is taken from the free list, a queue of free
+slots that holds 0, 1, 2 up to ``NUM_ORDERS`` - 1 in that order after reset. A slot freed by a
+commit joins the tail of the queue, so slots are reused in the order in which they were freed. A new
+order fails with ``BOOK_FULL`` when both of its buckets hold eight keys or the free list is empty.
 
-.. list-table:: Effects of released orders and reports
+An order is live from its insert until it ends. It ends when a fill leaves no open quantity, or on a
+cancel confirm or an order reject. An order that ends without a pending replace is deleted: its
+index way is emptied and its slot joins the free list. An order that ends with a replace pending
+keeps its key and slot, marked ended with zero reservation, until a replace ack or replace reject
+for it commits, which then deletes it. A new order with that key fails with ``DUPLICATE`` until
+then, and every other report for the ended key is counted in ``REPORTS_UNKNOWN``. This keeps a late
+replace reject from matching a new order that reuses the ID.
+
+A live order reserves rq = max(open quantity, pending quantity) and rn = max(open notional, pending
+notional) while a replace is pending, and its open values otherwise. An ended order reserves
+nothing. Notional is quantity x abs(price), saturated to 2^63 - 1.
+
+.. list-table:: Effects of released orders and applied reports
    :header-rows: 1
+   :widths: 18 42 40
 
    * - Event
      - Book
      - Exposure and position
    * - new order released
-     - insert with open = quantity, price, open notional
+     - insert with open quantity, price and open notional from the message
      - reserve, live count + 1, allocate the pair if new
    * - replace released
-     - set pending (quantity, price, notional)
-     - reserve any increase of rq and rn at once
-   * - fill f
-     - open -= min(f, open), open notional = open x abs(price), delete at zero
-     - release the difference, net position +/- filled quantity (plus for a buy), ratio credits +
-       ``FILL_RATIO``, on delete live count - 1
+     - set pending quantity, price and notional from the message
+     - reserve the increase of rq and rn at once
+   * - cancel released
+     - none
+     - none
+   * - fill of f, with o the open quantity
+     - if f >= o the order ends, otherwise open quantity o - f and open notional minus
+       f x abs(price), saturated
+     - reservation to its new value, net position + min(f, o) for a buy and - min(f, o) for a
+       sell or short sell, live count - 1 if the order ends
    * - replace ack
-     - open = pending quantity, price and notional the pending values, clear pending
-     - release any decrease
+     - with a replace pending: open quantity, price and notional take the pending values and the
+       pending replace is cleared. Without one: none. For an ended order: delete
+     - reservation to its new value
    * - replace reject
-     - clear pending
-     - release the difference
+     - with a replace pending: the pending replace is cleared. Without one: none. For an ended
+       order: delete
+     - reservation to its new value
    * - cancel confirm or order reject
-     - delete
-     - release everything, live count - 1
+     - the order ends
+     - reservation to zero, live count - 1
    * - new ack, cancel reject
      - none
      - none
-   * - unknown order
-     - none
-     - counted in ``REPORTS_UNKNOWN``
 
-The account exposure of a side, and the open sell quantity of a pair, equal the sum of the
-reservations of its live orders. Every event changes the reservation by (new - old). A fill's
-notional uses the open price, or the pending price when a replace ack for the order committed
-before it. Every delete of a book entry decrements its pair's live count, and the position entry is
-freed in that commit when the live count and the net position are both zero.
+A report applies to the order held by the book for its (session, client order ID), where the
+session is the report's ``tuser``. A report that finds no such order, or finds an ended order and
+is not a replace ack or replace reject, is counted in ``REPORTS_UNKNOWN`` and changes nothing. A
+fill's notional uses the order's price at the fill's commit, which is the pending price when a
+replace ack committed before it.
 
-When an order ends while a replace is pending, its key stays in the book with zero reservation,
-marked ended, until a replace ack or replace reject for it commits. A new order with that key is
-rejected with ``DUPLICATE`` until then, and any other report for the ended key is counted in
-``REPORTS_UNKNOWN``. This keeps a late replace reject from matching a new order that reuses the ID.
-
-An order has at most one replace pending. A replace for an order with one pending is rejected with
-``REPLACE_PENDING``.
+The book keeps two doubly linked lists of live orders, one per session and one per account, for
+the mass-cancel walker. A new order is linked at the head of its session list and of its account
+list when it is inserted, and an order is unlinked from both when it ends, in the same commit. A
+list therefore runs from the newest live order to the oldest.
 
 Exposure and position
 ~~~~~~~~~~~~~~~~~~~~~
 
-The position table has ``NUM_POSITION_BUCKETS`` buckets of eight ways keyed by {account,
-instrument} (28 bits, account upper), hashed with ``POSITION_ROWS``. A new pair whose bucket holds
-eight other pairs fails with ``POSITION_FULL``. ``EXPOSURE`` compares the side's open quantity and
-open notional after the change with ``OPEN_QUANTITY_LIMIT`` and ``OPEN_NOTIONAL_LIMIT`` of that
-side. A limit of zero allows no open orders on that side.
+The account exposure holds, per account and side, the open quantity (48 bits) and the open
+notional (64 bits). A buy counts on the buy side, and a sell and a short sell count on the sell
+side. The position table has ``NUM_POSITION_BUCKETS`` buckets of eight ways keyed by {account,
+instrument} (28 bits, account upper), hashed with ``POSITION_ROWS``. An entry holds the pair, its
+net position (signed 64 bits), its open sell quantity (48 bits) and its live count (16 bits).
+
+The exposure of an account side is the sum of the reservations of its live orders, and the open
+sell quantity of a pair is the sum of rq over the pair's live sell and short-sell orders. Every
+event changes them by (new reservation - old reservation), wrapping at their width, so the sums hold
+by construction. The live count is the number of live orders of the pair.
+
+A new order for a pair that is not in the table allocates the lowest-numbered empty way of the
+pair's bucket, with zero net position. It fails with ``POSITION_FULL`` when all eight ways hold
+other pairs. An entry is freed in the commit that leaves its live count and its net position both at
+zero, and a freed way reads as zero. A report whose pair is not in the table changes the book and the exposure and leaves the
+position table unchanged.
+
+Let the increase be the new reservation minus the old one, for quantity and for notional, of the
+order-side message (for a new order the quantity and notional of the message, for a replace
+max(0, new quantity - open quantity) and max(0, new notional - open notional)). A new order or
+replace fails with ``EXPOSURE`` when, for quantity or for notional, its increase is above zero and
+the side's open value plus the increase is above the side's ``OPEN_QUANTITY_LIMIT`` or
+``OPEN_NOTIONAL_LIMIT``. A limit of zero therefore allows no open orders on that side. A sell (not
+a short sell) fails with ``SHORT_SELL`` when its quantity increase is above zero and above the
+pair's net position minus its open sell quantity, compared as signed numbers, with a pair that is
+not in the table counting as zero.
 
 Throttles
 ~~~~~~~~~
@@ -708,7 +765,10 @@ Kill and mass cancel
 A kill sets or clears the global kill, a session's kill or an account's kill through
 ``KILL_CONTROL``. A kill written in cycle w applies to every message whose first beat is in c0 >= w
 + 4 and to none before. A killed scope rejects new orders and replaces with ``KILLED``. It does not
-stop cancels or reports.
+stop cancels or reports. A ``KILL_CONTROL`` write for a session or account beyond the table has no
+effect. ``KILL_STATUS``, ``SESSION_KILL_LO``, ``SESSION_KILL_HI`` and ``ACCOUNT_KILL_STATE`` show
+the kill state that a message with its first beat in the cycle of the read would use, so a write
+shows from w + 4. ``IRQ_STATUS.KILL`` is set when a write or a report changes a kill bit.
 
 A kill write with ``MASS_CANCEL`` set marks its scope for a pass. Each scope has its own
 pending-pass bit, so a kill write always takes effect at once and its request cannot be lost. The
@@ -967,8 +1027,20 @@ beyond an entry's width are written as zero by a read and ignored by a write.
      - 64
      - no
      - RO
+   * - 12
+     - book index (half x ``NUM_BOOK_BUCKETS`` x 8 + bucket x 8 + way)
+     - 16 x ``NUM_BOOK_BUCKETS``
+     - no
+     - RO
+   * - 13
+     - scope lists (slot links, then 64 session heads, then account heads)
+     - ``NUM_ORDERS`` + 64 + ``NUM_ACCOUNTS``
+     - no
+     - RO
 
-Tables 7 to 11 belong to the state units and answer ``SLVERR`` until those units are present.
+A write to a read-only table answers ``SLVERR``. A host write to the account exposure or the
+position table replaces the whole entry and is a commit of its own (see State and commit order).
+Software that writes them takes over keeping them consistent with the book.
 
 Entry layouts
 ~~~~~~~~~~~~~
@@ -1099,6 +1171,61 @@ Bit *n* of the staging window is bit n mod 32 of ``DATA``\ (n div 32).
    * - position
      - DATA4, DATA5[15:0]
      - open sell quantity (48 bits)
+
+.. list-table:: Order store, book index and scope-list entries
+   :header-rows: 1
+
+   * - Table
+     - Word
+     - Field
+   * - order store
+     - DATA0
+     - [0] ``LIVE``, [1] ``ENDED``, [3:2] side (0 buy, 1 sell, 2 short sell), [4]
+       ``PENDING``, [13:8] session, [31:16] account
+   * - order store
+     - DATA1
+     - [15:0] instrument
+   * - order store
+     - DATA2, DATA3
+     - client order ID
+   * - order store
+     - DATA4
+     - open quantity
+   * - order store
+     - DATA5, DATA6
+     - price in ticks (signed)
+   * - order store
+     - DATA7, DATA8
+     - open notional
+   * - order store
+     - DATA9
+     - pending quantity
+   * - order store
+     - DATA10, DATA11
+     - pending price (signed)
+   * - order store
+     - DATA12, DATA13
+     - pending notional
+   * - book index
+     - DATA0
+     - [0] ``VALID``, [13:8] session, [31:16] slot
+   * - book index
+     - DATA1, DATA2
+     - client order ID
+   * - scope lists, slot
+     - DATA0, DATA1
+     - next and previous slot in the session list, each [15:0] slot and [16] ``VALID``
+   * - scope lists, slot
+     - DATA2, DATA3
+     - next and previous slot in the account list, same format
+   * - scope lists, head
+     - DATA0
+     - first slot of the list, [15:0] slot and [16] ``VALID``
+
+A deleted order's order-store entry has ``LIVE`` and ``ENDED`` clear, and the rest of it is left as
+it was. An empty index way has ``VALID`` clear and the rest of it is left as it was. The links of a
+slot that is in no list are left as they were and carry no meaning. After reset every entry of
+these tables reads as zero.
 
 Interrupts
 ~~~~~~~~~~

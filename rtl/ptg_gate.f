@@ -16,6 +16,12 @@ rtl/if/ptg_parity_if.sv
 rtl/if/ptg_commit_if.sv
 rtl/if/ptg_cancel_if.sv
 rtl/if/ptg_kill_if.sv
+rtl/if/ptg_result_if.sv
+rtl/if/ptg_book_if.sv
+rtl/if/ptg_prefetch_if.sv
+rtl/if/ptg_list_if.sv
+rtl/if/ptg_kill_host_if.sv
+rtl/if/ptg_report_event_if.sv
 rtl/ptg_ram_sp.sv
 rtl/ptg_fifo.sv
 rtl/ptg_mul_sat.sv

@@ -239,6 +239,11 @@ package ptg_pkg;
 
   // state tables
   localparam int OPEN_QUANTITY_WIDTH = 48;
+  localparam int SLOT_WIDTH = 16;
+  localparam int POSITION_INDEX_WIDTH = 14;
+  localparam int LIVE_COUNT_WIDTH = 16;
+
+  typedef logic [SLOT_WIDTH-1:0] slot_t;
 
   typedef struct packed {
     logic [NOTIONAL_WIDTH-1:0]      open_notional_sell;
@@ -250,7 +255,7 @@ package ptg_pkg;
   localparam int ACCOUNT_EXPOSURE_WIDTH = $bits(account_exposure_t);
 
   typedef struct packed {
-    logic [15:0]                    live_count;
+    logic [LIVE_COUNT_WIDTH-1:0]    live_count;
     logic [OPEN_QUANTITY_WIDTH-1:0] open_sell_quantity;
     logic signed [63:0]             net_position;
     logic [INSTRUMENT_ID_WIDTH-1:0] instrument;
@@ -268,7 +273,6 @@ package ptg_pkg;
     logic [NOTIONAL_WIDTH-1:0]      open_notional;
     logic signed [PRICE_WIDTH-1:0]  price;
     logic [QUANTITY_WIDTH-1:0]      open_quantity;
-    logic [15:0]                    position_slot;
     side_e                          side;
     logic [INSTRUMENT_ID_WIDTH-1:0] instrument;
     logic [ACCOUNT_ID_WIDTH-1:0]    account;
@@ -280,6 +284,31 @@ package ptg_pkg;
 
   localparam int ORDER_ENTRY_WIDTH = $bits(order_entry_t);
 
+  // one way of a book index bucket
+  typedef struct packed {
+    slot_t                    slot;
+    logic [CLORDID_WIDTH-1:0] clordid;
+    logic [SESSION_WIDTH-1:0] session;
+    logic                     valid;
+  } book_way_t;
+
+  localparam int BOOK_WAY_WIDTH = $bits(book_way_t);
+
+  // scope-list link or head, empty when valid is clear
+  typedef struct packed {
+    logic  valid;
+    slot_t slot;
+  } link_t;
+
+  localparam int LINK_WIDTH = $bits(link_t);
+
+  typedef struct packed {
+    link_t account_prev;
+    link_t account_next;
+    link_t session_prev;
+    link_t session_next;
+  } scope_links_t;
+
   typedef struct packed {
     logic [63:0] ratio_window;
     logic [31:0] ratio_credits;
@@ -287,6 +316,26 @@ package ptg_pkg;
   } account_throttle_t;
 
   localparam int ACCOUNT_THROTTLE_WIDTH = $bits(account_throttle_t);
+
+  // operations in commit order
+  typedef enum logic [1:0] {
+    SOURCE_ORDER  = 2'd0,
+    SOURCE_REPORT = 2'd1,
+    SOURCE_HOST   = 2'd2
+  } source_e;
+
+  localparam int HOST_COMMIT_AFTER_REQUEST = 2;
+  localparam int REPORT_QUEUE_DEPTH = 4;
+
+  // kill control register fields
+  typedef enum logic [1:0] {
+    KILL_GLOBAL  = 2'd0,
+    KILL_SESSION = 2'd1,
+    KILL_ACCOUNT = 2'd2
+  } kill_scope_e;
+
+  localparam int KILL_VISIBLE_DELAY = 4;
+  localparam int KILL_SAMPLE_CYCLE = C_KEYS;
 
   // reject notice and audit formats
   localparam int NOTICE_BEATS = 3;

@@ -1,34 +1,27 @@
 interface ptg_commit_if;
   import ptg_pkg::*;
 
-  typedef enum logic [1:0] {
-    SOURCE_ORDER  = 2'd0,
-    SOURCE_REPORT = 2'd1,
-    SOURCE_HOST   = 2'd2
-  } source_e;
+  // commit cycle C0 of one operation, at least 2 cycles after the previous one
+  logic    c0;
+  source_e source;
+  table_e  host_table;
 
-  // commit window: C0 strobe, C1 result, then the verdict that selects candidates
-  logic           c0;
-  source_e        source;
-  logic           c1_valid;
-  reason_vector_t c1_fail;
-  logic           apply;
-  logic           apply_release;
+  // C0 + 2 of every operation: whether its candidates are written
+  logic    apply_valid;
+  logic    apply;
 
   modport sequencer(
       output c0,
       output source,
-      input c1_valid,
-      input c1_fail,
-      output apply,
-      output apply_release
+      output host_table,
+      output apply_valid,
+      output apply
   );
   modport unit(
       input c0,
       input source,
-      output c1_valid,
-      output c1_fail,
-      input apply,
-      input apply_release
+      input host_table,
+      input apply_valid,
+      input apply
   );
 endinterface

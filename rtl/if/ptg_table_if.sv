@@ -37,4 +37,16 @@ interface ptg_table_if;
       output read_data,
       output parity_error
   );
+  modport monitor(
+      input request,
+      input write,
+      input inject,
+      input bank,
+      input table_id,
+      input index,
+      input write_data,
+      input ack,
+      input read_data,
+      input parity_error
+  );
 endinterface

@@ -1,0 +1,212 @@
+State Core Design
+=================
+
+The state core holds the open-order book, the account exposure and the position table, and applies
+order-side messages, execution reports and host state writes to them in the serialization order of
+the interface specification. It is built from one sequencer and one unit per group of tables,
+joined by SystemVerilog interfaces. This document describes the pipeline that the units share.
+Port-visible behaviour is defined only in the interface specification.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Module
+     - Tables
+     - Role
+   * - ``ptg_sequencer``
+     - none
+     - commit schedule, apply decision, report counters and report parity events, kill raise
+   * - ``ptg_book``
+     - book index (``ptg_book_index``), order store, free list (``ptg_free_list``)
+     - key lookup, book checks, reservation arithmetic, report application, fill notional
+   * - ``ptg_scope_lists``
+     - four link tables, account heads, session heads in flops
+     - head insert and unlink of live orders, in commit order
+   * - ``ptg_exposure``
+     - account exposure
+     - ``EXPOSURE``, reserve and release per account side
+   * - ``ptg_position``
+     - position table
+     - ``POSITION_FULL``, ``SHORT_SELL``, net position, open sell quantity, live count
+   * - ``ptg_kill``
+     - kill bits
+     - ``KILL_CONTROL``, the four-cycle rule, kills raised by reports
+
+Commit window
+-------------
+
+Every operation has a commit cycle C0, at least two cycles after the previous one. An order-side
+message commits in c25, the cycle in which its stateless pass bits arrive on ``ptg_check_if``.
+Reports and host state writes commit in the cycles that ``ptg_sequencer`` picks, and it announces
+each C0 on ``ptg_commit_if`` in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - before C0
+     - Prefetch. Each unit reads the entries the operation will use, early enough for the RAM
+       latency, and corrects them from its history of applied writes.
+   * - C0
+     - Each unit takes the candidates of the operation two cycles earlier (registered at the end of
+       that operation's C1) when ``commit.apply`` is high in this cycle, and otherwise its own
+       corrected prefetch. The book derives the old and new reservations. All of it is
+       registered.
+   * - C1
+     - Each unit forms its checks, its candidate new entries and its ``ptg_result_if`` result,
+       all registered.
+   * - C0 + 2
+     - The verdict (orders) or the apply decision (reports) is formed from the registered results,
+       ``commit.apply`` carries it to every unit, and applied candidates enter the history and the
+       write queue. The book sends the list change of an applied operation on ``ptg_list_if``.
+
+Because ``commit.apply`` is formed from registered results in the cycle in which the next
+operation may be in C0, it selects that operation's inputs with a multiplexer and never waits. An
+operation three or more cycles earlier is already in the history. Each unit sizes its history so
+that it holds every applied write from the oldest prefetch still in flight to the newest C0, and
+asserts that it never drops one that a prefetch may still need.
+
+Writes leave the history for the RAM through a short queue in cycles without a read of higher
+priority. The RAM priority is order prefetch, report prefetch, writes, then host access. Per six
+cycles no table sees more than four accesses from orders and reports, so the queue drains.
+
+Apply
+-----
+
+``ptg_sequencer`` forms ``commit.apply`` in C0 + 2:
+
+* an order-side message is applied when the verdict releases it,
+* a report is applied when it is valid, the book found its order, and no unit found a parity error
+  in an entry it uses,
+* a host write is always applied.
+
+For a report, the book's parity error counts whenever the report is valid, and the exposure and
+position errors count only when the book found the order. A report not applied for parity raises
+the global kill (bad book entry) or the kill of the order's account, and is counted in
+``REPORTS_INVALID``. A valid report whose order was not found is counted in ``REPORTS_UNKNOWN``.
+
+Timeline of an order-side message
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - c14
+     - keys on ``ptg_record_if``, hashes of the book key and the position key
+   * - c15 to c22
+     - book index buckets, then the found order's order-store entry, the position bucket and the
+       exposure entry are read and corrected
+   * - c18
+     - account config limits on ``ptg_config_if``
+   * - c25
+     - C0, with the stateless fields and the notional on ``ptg_check_if``
+   * - c26
+     - C1
+   * - c27
+     - verdict from the stateless and state fail vectors, ``commit.apply``
+
+Timeline of a report
+--------------------
+
+A report's keys arrive on the report ``ptg_record_if`` in r_sched + 7 and its validity and fill
+quantity with the price in r_sched + 12. The book looks up the key, reads the order-store entry and
+sends the order's account, instrument and side on ``ptg_prefetch_if`` no later than r_sched + 16,
+one strobe per report in report order, so that the exposure and position units read their entries
+before the report is ready in r_sched + 24. The book also forms fill quantity x abs(open price) and
+fill quantity x abs(pending price) through two instances of ``ptg_mul_sat`` and picks one in C0 by
+comparing the price then held with the two it multiplied. Every unit keeps the prefetched data of a
+report in a queue of ``REPORT_QUEUE_DEPTH`` entries and pops it at the report's C0.
+
+When the key was found only through the history (inserted after the report's prefetch) or the price
+held at C0 is neither of the two multiplied, the book marks the report unknown, as the
+specification allows for a report that races its own order.
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Interface
+     - Direction
+     - Content and timing
+   * - ``ptg_commit_if``
+     - sequencer to units
+     - ``c0``, ``source`` and ``host_table`` in C0; ``apply_valid`` and ``apply`` in C0 + 2
+   * - ``ptg_result_if``
+     - each unit to verdict and sequencer
+     - ``valid`` in C0 + 2 of every operation, the unit's fail bits (orders), parity error with
+       its lowest table and index, and from the book for reports ``invalid`` (extraction fault),
+       ``unknown`` (no order found) and the order's ``account``
+   * - ``ptg_book_if``
+     - book to exposure and position
+     - in C1: the operation's kind, account, instrument, side, whether it is effective, the old
+       and new reservation, whether it inserts or ends an order, and the filled quantity
+   * - ``ptg_prefetch_if``
+     - book to exposure and position
+     - one strobe per report, whether its order was found, with the order's account, instrument
+       and side
+   * - ``ptg_list_if``
+     - book to scope lists
+     - insert or remove of one slot with its session and account, in C0 + 2 of an applied
+       operation
+   * - ``ptg_kill_if``
+     - kill to checks
+     - kill bits for a message whose keys are ready in this cycle (c14)
+   * - ``ptg_kill_host_if``
+     - control and sequencer to kill
+     - ``KILL_CONTROL`` writes, register views, kills raised by reports
+   * - ``ptg_report_event_if``
+     - sequencer to control
+     - ``REPORTS_UNKNOWN`` and ``REPORTS_INVALID`` strobes
+   * - ``ptg_table_if``
+     - table access to each unit
+     - host reads and writes, one at a time; a write to the exposure or position table is
+       committed through the sequencer, whose ``monitor`` port sees the request
+
+Reservation arithmetic
+----------------------
+
+The book sends the old and new reservation of the order in C1 rather than a difference, so that
+exposure and position form R - old + new and the limit compare with one carry-save step and one
+adder each. The book derives them in C0 from the corrected entry:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Operation
+     - Old (quantity, notional)
+     - New (quantity, notional)
+   * - new order
+     - 0, 0
+     - q, n of the message
+   * - replace
+     - open values
+     - max(open, q), max(open notional, n)
+   * - fill of f, f < open
+     - reservation
+     - open - f and open notional - f x abs(price), with max against the pending values while a
+       replace is pending
+   * - fill of f >= open, cancel confirm, order reject
+     - reservation
+     - 0, 0
+   * - replace ack with a replace pending
+     - reservation
+     - pending values
+   * - replace reject with a replace pending
+     - reservation
+     - open values
+
+The reservation of a live order is (rq, rn) as the specification defines it. Every other operation
+is not effective and changes no reservation.
