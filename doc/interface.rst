@@ -398,7 +398,8 @@ like a new order with its new quantity and price, plus the book checks.
      - the session's ``ENABLE`` is clear
    * - 6
      - ``KILLED``
-     - a new order or replace whose session, account or the global kill is set
+     - a new order or replace whose session kill or the global kill is set, or whose account kill
+       is set with ``ACCOUNT`` present and in range
    * - 7
      - ``PARITY``
      - a parity error in a table entry the message uses
@@ -494,7 +495,14 @@ report with a parity error in an entry it uses is not applied and is counted in
 order's account cannot be trusted, and a bad exposure or position entry sets the kill of the
 order's account. The kill takes effect as if written through ``KILL_CONTROL`` 2 cycles after the
 report's commit. The scope lists are not read by messages or reports. A parity error found while
-they are updated is a parity event of its own, logged as table 13.
+they are updated is a parity event of its own, logged as table 13, and it marks the lists
+untrusted until reset, so that every later mass-cancel pass uses the scan of the order store. The
+free list carries parity as well. A bad free-list entry is dropped, so its slot is lost until
+reset, and is a parity event logged as table 14 with index 0. List and free-list events can only
+come from a faulty RAM, and their cycle is not specified.
+
+Every event is counted. When several events arise in one cycle, the one logged is chosen in this
+order: an order-side message, a report, the scope lists or free list, a host read.
 
 Reference prices
 ----------------
@@ -734,8 +742,9 @@ by construction. The live count is the number of live orders of the pair.
 
 A new order for a pair that is not in the table allocates the lowest-numbered empty way of the
 pair's bucket, with zero net position. It fails with ``POSITION_FULL`` when all eight ways hold
-other pairs. An entry is freed in the commit that leaves its live count and its net position both at
-zero, and a freed way reads as zero. A report whose pair is not in the table changes the book and the exposure and leaves the
+other pairs. An entry is freed in a commit that ends one of its orders and leaves its live count and
+its net position both at zero, and a freed way reads as zero. The live count is kept modulo 2^16, so
+it reads as zero while all 65,536 orders of a full book are on one pair. A report whose pair is not in the table changes the book and the exposure and leaves the
 position table unchanged.
 
 Let the increase be the new reservation minus the old one, for quantity and for notional, of the
@@ -743,7 +752,8 @@ order-side message (for a new order the quantity and notional of the message, fo
 max(0, new quantity - open quantity) and max(0, new notional - open notional)). A new order or
 replace fails with ``EXPOSURE`` when, for quantity or for notional, its increase is above zero and
 the side's open value plus the increase is above the side's ``OPEN_QUANTITY_LIMIT`` or
-``OPEN_NOTIONAL_LIMIT``. A limit of zero therefore allows no open orders on that side. A sell (not
+``OPEN_NOTIONAL_LIMIT``. The sum is compared exactly, without wrapping. A limit of zero therefore
+allows no open orders on that side. A sell (not
 a short sell) fails with ``SHORT_SELL`` when its quantity increase is above zero and above the
 pair's net position minus its open sell quantity, compared as signed numbers, with a pair that is
 not in the table counting as zero.
@@ -768,7 +778,9 @@ A kill sets or clears the global kill, a session's kill or an account's kill thr
 stop cancels or reports. A ``KILL_CONTROL`` write for a session or account beyond the table has no
 effect. ``KILL_STATUS``, ``SESSION_KILL_LO``, ``SESSION_KILL_HI`` and ``ACCOUNT_KILL_STATE`` show
 the kill state that a message with its first beat in the cycle of the read would use, so a write
-shows from w + 4. ``IRQ_STATUS.KILL`` is set when a write or a report changes a kill bit.
+shows from w + 4. ``IRQ_STATUS.KILL`` is set when a write or a report changes a kill bit. When a write and a
+kill raised by a report take effect in the same cycle, the write is applied first and the raise
+last.
 
 A kill write with ``MASS_CANCEL`` set marks its scope for a pass. Each scope has its own
 pending-pass bit, so a kill write always takes effect at once and its request cannot be lost. The

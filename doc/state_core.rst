@@ -68,7 +68,11 @@ each C0 on ``ptg_commit_if`` in the same cycle.
 
 Because ``commit.apply`` is formed from registered results in the cycle in which the next
 operation may be in C0, it selects that operation's inputs with a multiplexer and never waits. An
-operation three or more cycles earlier is already in the history. Each unit sizes its history so
+operation three cycles earlier has its ``commit.apply`` in the cycle before C0, so the last
+correction stage before C0 takes its candidates in the same way. An operation four or more cycles
+earlier is in the history. Candidates and history entries carry the parity state of the entry with
+the data (bad after an injected host write, good after any other write), so that forwarding
+reports a parity error exactly when the RAM would. Each unit sizes its history so
 that it holds every applied write from the oldest prefetch still in flight to the newest C0, and
 asserts that it never drops one that a prefetch may still need.
 
@@ -126,9 +130,11 @@ fill quantity x abs(pending price) through two instances of ``ptg_mul_sat`` and 
 comparing the price then held with the two it multiplied. Every unit keeps the prefetched data of a
 report in a queue of ``REPORT_QUEUE_DEPTH`` entries and pops it at the report's C0.
 
-When the key was found only through the history (inserted after the report's prefetch) or the price
-held at C0 is neither of the two multiplied, the book marks the report unknown, as the
-specification allows for a report that races its own order.
+When the key was found only through the history (inserted after the report's prefetch), the slot
+found at C0 differs from the slot prefetched, or the price held at C0 is neither of the two
+multiplied, the book marks the report unknown, as the specification allows for a report that races
+its own order. Exposure and position assert that the account and pair on ``ptg_book_if`` of an
+effective report equal the ones they prefetched.
 
 Interfaces
 ----------
@@ -207,6 +213,9 @@ adder each. The book derives them in C0 from the corrected entry:
    * - replace reject with a replace pending
      - reservation
      - open values
+   * - replace ack or reject of an ended order
+     - 0, 0
+     - 0, 0 (the order is deleted and the operation is not effective)
 
 The reservation of a live order is (rq, rn) as the specification defines it. Every other operation
 is not effective and changes no reservation.
