@@ -37,6 +37,7 @@ module ptg_lookup
   localparam logic [SweepWidth:0] AccountSweepEnd = (SweepWidth + 1)'(AccountDepth);
   localparam logic [SweepWidth:0] ReferenceSweepEnd = (SweepWidth + 1)'(ReferenceDepth);
   localparam logic [SweepWidth-1:0] SweepLast = SweepWidth'(SweepDepth - 1);
+  localparam int RamLatency = 3;
 
   if (NUM_ACCOUNTS < 2 || NUM_ACCOUNTS > 2 ** ACCOUNT_ID_WIDTH
       || NUM_ACCOUNTS != 2 ** AccountIndexWidth) begin : g_bad_accounts
@@ -70,37 +71,35 @@ module ptg_lookup
     end
   end
 
-  // order reads, issued in c15
-  logic                              order_read_next;
+  // Order reads enter the RAMs in c14 straight from the record. The RAM input stage holds them
+  // for a cycle, so that they reach the macros in c15.
+  logic                              order_issue;
   logic                              order_read;
   logic [InstrumentAddressWidth-1:0] order_instrument_address;
   logic [   AccountAddressWidth-1:0] order_account_address;
   logic [ ReferenceAddressWidth-1:0] order_reference_address;
 
-  assign order_read_next = record.key_valid && record.matched
+  assign order_issue = record.key_valid && record.matched
       && (record.kind == 3'(ORDER_NEW) || record.kind == 3'(ORDER_REPLACE));
+  assign order_instrument_address = {record.bank, record.instrument[InstrumentIndexWidth-1:0]};
+  assign order_account_address = {record.bank, record.account[AccountIndexWidth-1:0]};
+  assign order_reference_address = record.instrument[InstrumentIndexWidth-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       order_read <= 1'b0;
     end else begin
-      order_read <= order_read_next;
+      order_read <= order_issue;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (order_read_next) begin
-      order_instrument_address <= {record.bank, record.instrument[InstrumentIndexWidth-1:0]};
-      order_account_address <= {record.bank, record.account[AccountIndexWidth-1:0]};
-      order_reference_address <= record.instrument[InstrumentIndexWidth-1:0];
-    end
-  end
-
-  // host access, one RAM cycle in a cycle without an order read
+  // host access, one RAM cycle in the first cycle left free by the order reads and the stream
   logic                          host_start;
   logic                          host_busy;
-  logic                          host_go;
-  logic   [                 1:0] host_stage;
+  logic                          host_pending;
+  logic                          host_issue;
+  logic                          host_reference_next;
+  logic   [                 2:0] host_stage;
   logic                          host_write;
   table_e                        host_table;
   logic   [HostAddressWidth-1:0] host_address;
@@ -108,10 +107,10 @@ module ptg_lookup
   logic   [   HostWordWidth-1:0] host_word_next;
   logic   [HostAddressWidth-1:0] host_address_next;
 
-  assign host_start = table_access.request && !host_busy && !order_read_next && !sweep_active
-      && !ctrl.init_start;
+  assign host_start = table_access.request && !host_busy && !sweep_active && !ctrl.init_start;
 
-  // The word is formed a cycle ahead so that the RAM input comes straight from a register.
+  // The word and its parity are formed a cycle ahead, so that only the claim mux sits in front
+  // of the RAM input stage.
   instrument_config_t instrument_host_entry;
   account_config_t    account_host_entry;
   reference_price_t   reference_host_entry;
@@ -145,14 +144,27 @@ module ptg_lookup
     end
   end
 
+  logic ref_deferred;
+
+  assign host_issue = host_pending && !order_issue && !ref_deferred && !sweep_active;
+
+  // the stream stays closed while a host access of its table waits for the RAM
+  assign host_reference_next =
+      (host_start && table_access.table_id == TABLE_REFERENCE_PRICE)
+      || (host_pending && !host_issue && host_table == TABLE_REFERENCE_PRICE);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       host_busy <= 1'b0;
-      host_go <= 1'b0;
+      host_pending <= 1'b0;
       host_stage <= '0;
     end else begin
-      host_go <= host_start;
-      host_stage <= {host_stage[0], host_go};
+      host_stage <= {host_stage[1:0], host_issue};
+      if (host_start) begin
+        host_pending <= 1'b1;
+      end else if (host_issue) begin
+        host_pending <= 1'b0;
+      end
       if (host_start) begin
         host_busy <= 1'b1;
       end else if (table_access.ack) begin
@@ -175,8 +187,8 @@ module ptg_lookup
   logic ref_ready_q;
   logic ref_write;
 
-  assign ref_ready_next = status.ports_ready && !sweep_active && !ctrl.init_start
-      && !order_read_next && !(host_start && table_access.table_id == TABLE_REFERENCE_PRICE);
+  assign ref_ready_next = status.ports_ready && !sweep_active && !ctrl.init_start && !order_issue
+      && !host_reference_next;
 
   // An update for an instrument beyond the table is taken and dropped rather than aliased.
   assign ref_write = s_ref_valid && s_ref_ready && int'(s_ref_instrument) < NUM_INSTRUMENTS;
@@ -192,22 +204,61 @@ module ptg_lookup
 
   assign s_ref_ready = ref_ready_q && rst_n;
 
-  reference_price_t ref_entry;
+  reference_price_t                             ref_entry;
+  logic             [   ReferenceWordWidth-1:0] ref_word;
+  logic                                         ref_direct;
+  logic                                         ref_collision;
+  logic             [ReferenceAddressWidth-1:0] ref_deferred_address;
+  logic             [   ReferenceWordWidth-1:0] ref_deferred_word;
+  logic             [                      2:0] ref_forward_stage;
 
   assign ref_entry.valid = 1'b1;
   assign ref_entry.price = $signed(s_ref_price);
+  assign ref_word = {^ref_entry, ref_entry};
 
-  // RAM claims in priority order: sweep, order, host, stream
+  // An update taken in c14 meets the order read at the RAM input. It is written a cycle late,
+  // in c15 when the port is closed, and passed to the order's entry in c17, because an update
+  // taken in c14 must be seen by that order.
+  assign ref_direct = ref_write && !order_issue;
+  assign ref_collision = ref_write && order_issue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_deferred <= 1'b0;
+      ref_forward_stage <= '0;
+    end else begin
+      ref_deferred <= ref_collision;
+      ref_forward_stage <= {
+        ref_forward_stage[1:0],
+        ref_collision && s_ref_instrument[ReferenceAddressWidth-1:0] == order_reference_address
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ref_collision) begin
+      ref_deferred_address <= s_ref_instrument[ReferenceAddressWidth-1:0];
+      ref_deferred_word <= ref_word;
+    end
+  end
+
+  // RAM claims in priority order: sweep, order, host, deferred stream, stream
   logic [2:0] instrument_claim;
   logic [2:0] account_claim;
-  logic [3:0] reference_claim;
+  logic [4:0] reference_claim;
 
   assign instrument_claim = {
-    host_go && host_table == TABLE_INSTRUMENT_CONFIG, order_read, sweep_active
+    host_issue && host_table == TABLE_INSTRUMENT_CONFIG, order_issue, sweep_active
   };
-  assign account_claim = {host_go && host_table == TABLE_ACCOUNT_CONFIG, order_read, sweep_active};
+  assign account_claim = {
+    host_issue && host_table == TABLE_ACCOUNT_CONFIG, order_issue, sweep_active
+  };
   assign reference_claim = {
-    ref_write, host_go && host_table == TABLE_REFERENCE_PRICE, order_read, sweep_active
+    ref_direct,
+    ref_deferred,
+    host_issue && host_table == TABLE_REFERENCE_PRICE,
+    order_issue,
+    sweep_active
   };
 
   // instrument config RAM
@@ -237,8 +288,9 @@ module ptg_lookup
   end
 
   ptg_ram_sp #(
-      .DEPTH(InstrumentDepth),
-      .WIDTH(InstrumentWordWidth)
+      .DEPTH  (InstrumentDepth),
+      .WIDTH  (InstrumentWordWidth),
+      .LATENCY(RamLatency)
   ) u_instrument_ram (
       .clk  (clk),
       .en   (instrument_en),
@@ -275,8 +327,9 @@ module ptg_lookup
   end
 
   ptg_ram_sp #(
-      .DEPTH(AccountDepth),
-      .WIDTH(AccountWordWidth)
+      .DEPTH  (AccountDepth),
+      .WIDTH  (AccountWordWidth),
+      .LATENCY(RamLatency)
   ) u_account_ram (
       .clk  (clk),
       .en   (account_en),
@@ -312,14 +365,20 @@ module ptg_lookup
     end else if (reference_claim[3]) begin
       reference_en = 1'b1;
       reference_we = 1'b1;
+      reference_addr = ref_deferred_address;
+      reference_wdata = ref_deferred_word;
+    end else if (reference_claim[4]) begin
+      reference_en = 1'b1;
+      reference_we = 1'b1;
       reference_addr = s_ref_instrument[ReferenceAddressWidth-1:0];
-      reference_wdata = {^ref_entry, ref_entry};
+      reference_wdata = ref_word;
     end
   end
 
   ptg_ram_sp #(
-      .DEPTH(ReferenceDepth),
-      .WIDTH(ReferenceWordWidth)
+      .DEPTH  (ReferenceDepth),
+      .WIDTH  (ReferenceWordWidth),
+      .LATENCY(RamLatency)
   ) u_reference_ram (
       .clk  (clk),
       .en   (reference_en),
@@ -329,37 +388,10 @@ module ptg_lookup
       .rdata(reference_rdata)
   );
 
-  // read data, captured in the only cycle it is defined
-  logic                           instrument_read;
-  logic                           account_read;
-  logic                           reference_read;
-  logic [InstrumentWordWidth-1:0] instrument_word;
-  logic [   AccountWordWidth-1:0] account_word;
-  logic [ ReferenceWordWidth-1:0] reference_word;
+  // read data, in c17 for an order and three cycles after the RAM cycle for the host
+  logic [ReferenceWordWidth-1:0] reference_word;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      instrument_read <= 1'b0;
-      account_read <= 1'b0;
-      reference_read <= 1'b0;
-    end else begin
-      instrument_read <= instrument_en && !instrument_we;
-      account_read <= account_en && !account_we;
-      reference_read <= reference_en && !reference_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (instrument_read) begin
-      instrument_word <= instrument_rdata;
-    end
-    if (account_read) begin
-      account_word <= account_rdata;
-    end
-    if (reference_read) begin
-      reference_word <= reference_rdata;
-    end
-  end
+  assign reference_word = ref_forward_stage[2] ? ref_deferred_word : reference_rdata;
 
   // entries and parity checks
   instrument_config_t instrument_entry;
@@ -369,11 +401,11 @@ module ptg_lookup
   logic               account_parity_error;
   logic               reference_parity_error;
 
-  assign instrument_entry = instrument_word[InstrumentWordWidth-2:0];
-  assign account_entry = account_word[AccountWordWidth-2:0];
+  assign instrument_entry = instrument_rdata[InstrumentWordWidth-2:0];
+  assign account_entry = account_rdata[AccountWordWidth-2:0];
   assign reference_entry = reference_word[ReferenceWordWidth-2:0];
-  assign instrument_parity_error = ^instrument_word;
-  assign account_parity_error = ^account_word;
+  assign instrument_parity_error = ^instrument_rdata;
+  assign account_parity_error = ^account_rdata;
   assign reference_parity_error = ^reference_word;
 
   // config out in c18
@@ -412,17 +444,17 @@ module ptg_lookup
     end
   end
 
-  // host ack, three cycles after the RAM cycle
+  // host ack, four cycles after the access enters the RAM
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_access.ack <= 1'b0;
     end else begin
-      table_access.ack <= host_stage[1];
+      table_access.ack <= host_stage[2];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (host_stage[1]) begin
+    if (host_stage[2]) begin
       table_access.read_data <= '0;
       table_access.parity_error <= 1'b0;
       if (!host_write && host_table == TABLE_INSTRUMENT_CONFIG) begin

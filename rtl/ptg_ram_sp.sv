@@ -1,6 +1,8 @@
 module ptg_ram_sp #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 32,
+    parameter int LATENCY = 1,
+    parameter int ROWS_PER_GROUP = 8,
     localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                  clk,
@@ -55,9 +57,18 @@ module ptg_ram_sp #(
   localparam int ROWS = ceil_div(DEPTH, TILE_DEPTH);
   localparam int COLUMNS = ceil_div(WIDTH, TILE_WIDTH);
   localparam int PADDED_WIDTH = COLUMNS * TILE_WIDTH;
+  localparam int GROUPS = ceil_div(ROWS, ROWS_PER_GROUP);
 
   if (DEPTH < 1 || WIDTH < 1) begin : g_bad_shape
     $error("ptg_ram_sp needs DEPTH and WIDTH of at least 1");
+  end
+
+  if (LATENCY < 1 || LATENCY > 3) begin : g_bad_latency
+    $error("ptg_ram_sp LATENCY must be 1, 2 or 3, not %0d", LATENCY);
+  end
+
+  if (ROWS_PER_GROUP < 1) begin : g_bad_group
+    $error("ptg_ram_sp needs ROWS_PER_GROUP of at least 1");
   end
 
 `ifndef SYNTHESIS
@@ -73,13 +84,16 @@ module ptg_ram_sp #(
 
   if (USE_MACROS) begin : g_macro
     logic [TILE_ADDR_WIDTH-1:0] tile_addr;
-    logic [PADDED_WIDTH-1:0] padded_wdata;
-    logic [ROWS-1:0] row_select;
-    logic [ROWS-1:0] read_row_q;
-    logic [PADDED_WIDTH-1:0] row_rdata[ROWS];
-    logic [PADDED_WIDTH-1:0] padded_rdata;
+    logic [           ROWS-1:0] row_select;
+    logic [           ROWS-1:0] read_row;
+    logic [   PADDED_WIDTH-1:0] row_rdata    [ROWS];
+    logic [   PADDED_WIDTH-1:0] padded_rdata;
 
-    assign padded_wdata = PADDED_WIDTH'(wdata);
+    // pins of each macro row
+    logic [           ROWS-1:0] macro_ce;
+    logic [           ROWS-1:0] macro_we;
+    logic [TILE_ADDR_WIDTH-1:0] macro_addr   [ROWS];
+    logic [   PADDED_WIDTH-1:0] macro_wdata  [ROWS];
 
     // row decode
     if (ROWS > 1) begin : g_rows
@@ -100,21 +114,80 @@ module ptg_ram_sp #(
       assign row_select = en;
     end
 
+    if (LATENCY == 3) begin : g_input_stage
+      // Every group of rows has its own copy of the access, so that no flop drives the pins of
+      // more than ROWS_PER_GROUP rows. The copies are equal, and keep stops Yosys from merging
+      // them.
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        localparam int FIRST = group * ROWS_PER_GROUP;
+        localparam int COUNT = ROWS - FIRST < ROWS_PER_GROUP ? ROWS - FIRST : ROWS_PER_GROUP;
+
+        logic [          COUNT-1:0] select_q;
+        logic                       read_q;
+        logic                       we_q;
+        logic [TILE_ADDR_WIDTH-1:0] tile_addr_q;
+        logic [          WIDTH-1:0] wdata_q;
+        logic [          COUNT-1:0] read_select_q;
+
+        (* keep *)
+        always_ff @(posedge clk) begin
+          select_q    <= row_select[FIRST+:COUNT];
+          read_q      <= en && !we;
+          we_q        <= we;
+          tile_addr_q <= tile_addr;
+          wdata_q     <= wdata;
+        end
+
+        // read mux select, held like the macro outputs between reads
+        always_ff @(posedge clk) begin
+          if (read_q) begin
+            read_select_q <= select_q;
+          end
+        end
+
+        for (genvar member = 0; member < COUNT; member++) begin : g_member
+          assign macro_ce[FIRST+member] = select_q[member];
+          assign macro_we[FIRST+member] = we_q;
+          assign macro_addr[FIRST+member] = tile_addr_q;
+          assign macro_wdata[FIRST+member] = PADDED_WIDTH'(wdata_q);
+          assign read_row[FIRST+member] = read_select_q[member];
+        end
+      end
+    end else begin : g_direct
+      logic [ROWS-1:0] read_row_q;
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_row_pins
+        assign macro_ce[row] = row_select[row];
+        assign macro_we[row] = we;
+        assign macro_addr[row] = tile_addr;
+        assign macro_wdata[row] = PADDED_WIDTH'(wdata);
+      end
+
+      // read mux select, registered with the read
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          read_row_q <= row_select;
+        end
+      end
+
+      assign read_row = read_row_q;
+    end
+
     // tiles
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         logic [TILE_WIDTH-1:0] tile_wdata;
         logic [TILE_WIDTH-1:0] tile_rdata;
 
-        assign tile_wdata = padded_wdata[column*TILE_WIDTH+:TILE_WIDTH];
+        assign tile_wdata = macro_wdata[row][column*TILE_WIDTH+:TILE_WIDTH];
 
         case (MACRO_KIND)
           0: begin : g_2048x39
             fakeram7_2048x39 u_macro (
                 .clk    (clk),
-                .ce_in  (row_select[row]),
-                .we_in  (we),
-                .addr_in(tile_addr),
+                .ce_in  (macro_ce[row]),
+                .we_in  (macro_we[row]),
+                .addr_in(macro_addr[row]),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
@@ -122,9 +195,9 @@ module ptg_ram_sp #(
           1: begin : g_256x256
             fakeram7_256x256 u_macro (
                 .clk    (clk),
-                .ce_in  (row_select[row]),
-                .we_in  (we),
-                .addr_in(tile_addr),
+                .ce_in  (macro_ce[row]),
+                .we_in  (macro_we[row]),
+                .addr_in(macro_addr[row]),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
@@ -132,9 +205,9 @@ module ptg_ram_sp #(
           2: begin : g_256x32
             fakeram7_256x32 u_macro (
                 .clk    (clk),
-                .ce_in  (row_select[row]),
-                .we_in  (we),
-                .addr_in(tile_addr),
+                .ce_in  (macro_ce[row]),
+                .we_in  (macro_we[row]),
+                .addr_in(macro_addr[row]),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
@@ -142,9 +215,9 @@ module ptg_ram_sp #(
           3: begin : g_256x34
             fakeram7_256x34 u_macro (
                 .clk    (clk),
-                .ce_in  (row_select[row]),
-                .we_in  (we),
-                .addr_in(tile_addr),
+                .ce_in  (macro_ce[row]),
+                .we_in  (macro_we[row]),
+                .addr_in(macro_addr[row]),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
@@ -152,9 +225,9 @@ module ptg_ram_sp #(
           4: begin : g_128x64
             fakeram7_128x64 u_macro (
                 .clk    (clk),
-                .ce_in  (row_select[row]),
-                .we_in  (we),
-                .addr_in(tile_addr),
+                .ce_in  (macro_ce[row]),
+                .we_in  (macro_we[row]),
+                .addr_in(macro_addr[row]),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
@@ -162,9 +235,9 @@ module ptg_ram_sp #(
           5: begin : g_64x256
             fakeram7_64x256 u_macro (
                 .clk    (clk),
-                .ce_in  (row_select[row]),
-                .we_in  (we),
-                .addr_in(tile_addr),
+                .ce_in  (macro_ce[row]),
+                .we_in  (macro_we[row]),
+                .addr_in(macro_addr[row]),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
@@ -172,9 +245,9 @@ module ptg_ram_sp #(
           6: begin : g_64x21
             fakeram7_64x21 u_macro (
                 .clk    (clk),
-                .ce_in  (row_select[row]),
-                .we_in  (we),
-                .addr_in(tile_addr),
+                .ce_in  (macro_ce[row]),
+                .we_in  (macro_we[row]),
+                .addr_in(macro_addr[row]),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
@@ -182,9 +255,9 @@ module ptg_ram_sp #(
           7: begin : g_64x25
             fakeram7_64x25 u_macro (
                 .clk    (clk),
-                .ce_in  (row_select[row]),
-                .we_in  (we),
-                .addr_in(tile_addr),
+                .ce_in  (macro_ce[row]),
+                .we_in  (macro_we[row]),
+                .addr_in(macro_addr[row]),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
@@ -192,9 +265,9 @@ module ptg_ram_sp #(
           8: begin : g_64x28
             fakeram7_64x28 u_macro (
                 .clk    (clk),
-                .ce_in  (row_select[row]),
-                .we_in  (we),
-                .addr_in(tile_addr),
+                .ce_in  (macro_ce[row]),
+                .we_in  (macro_we[row]),
+                .addr_in(macro_addr[row]),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
@@ -209,48 +282,67 @@ module ptg_ram_sp #(
       end
     end
 
-    // read mux, select registered with the read
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        read_row_q <= row_select;
-      end
-    end
-
+    // read mux
     always_comb begin
       padded_rdata = '0;
       for (int row = 0; row < ROWS; row++) begin
-        if (read_row_q[row]) begin
+        if (read_row[row]) begin
           padded_rdata |= row_rdata[row];
         end
       end
     end
 
-    assign rdata = padded_rdata[WIDTH-1:0];
+    if (LATENCY == 1) begin : g_mux_out
+      assign rdata = padded_rdata[WIDTH-1:0];
+    end else begin : g_mux_register
+      always_ff @(posedge clk) begin
+        rdata <= padded_rdata[WIDTH-1:0];
+      end
+    end
 
   end else begin : g_flop
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic                  core_en;
+    logic                  core_we;
+    logic [ADDR_WIDTH-1:0] core_addr;
+    logic [     WIDTH-1:0] core_wdata;
+    logic [     WIDTH-1:0] core_rdata;
+    logic [     WIDTH-1:0] mem        [DEPTH];
+
+    if (LATENCY == 3) begin : g_input_stage
+      always_ff @(posedge clk) begin
+        core_en    <= en;
+        core_we    <= we;
+        core_addr  <= addr;
+        core_wdata <= wdata;
+      end
+    end else begin : g_direct
+      assign core_en    = en;
+      assign core_we    = we;
+      assign core_addr  = addr;
+      assign core_wdata = wdata;
+    end
 
     // a plain always, because the initial fill below writes the array too
     always @(posedge clk) begin
-      if (en && we) begin
-        mem[addr] <= wdata;
+      if (core_en && core_we) begin
+        mem[core_addr] <= core_wdata;
       end
     end
 
 `ifdef SYNTHESIS
     always_ff @(posedge clk) begin
-      if (en && !we) begin
-        rdata <= mem[addr];
+      if (core_en && !core_we) begin
+        core_rdata <= mem[core_addr];
       end
     end
 `else
-    // In simulation rdata turns to noise after any cycle without a read, so that a reader
-    // relying on a held value fails here as it would on a macro.
+    // In simulation the read data turns to noise after any cycle without a read, so that a
+    // reader relying on a held value fails here as it would on a macro.
     always_ff @(posedge clk) begin
-      if (en && !we) begin
-        rdata <= mem[addr];
+      if (core_en && !core_we) begin
+        core_rdata <= mem[core_addr];
       end else begin
-        rdata <= random_word();
+        core_rdata <= random_word();
       end
     end
 
@@ -260,6 +352,14 @@ module ptg_ram_sp #(
       end
     end
 `endif
+
+    if (LATENCY == 1) begin : g_core_out
+      assign rdata = core_rdata;
+    end else begin : g_output_register
+      always_ff @(posedge clk) begin
+        rdata <= core_rdata;
+      end
+    end
   end
 
 endmodule

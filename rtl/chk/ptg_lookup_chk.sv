@@ -3,6 +3,7 @@ module ptg_lookup_chk (
     input logic       rst_n,
     input logic       key_valid,
     input logic       config_valid,
+    input logic       order_issue,
     input logic       order_read,
     input logic       ports_ready,
     input logic       ref_valid,
@@ -12,11 +13,12 @@ module ptg_lookup_chk (
     input logic       ack,
     input logic [2:0] instrument_claim,
     input logic [2:0] account_claim,
-    input logic [3:0] reference_claim
+    input logic [4:0] reference_claim
 );
 
   localparam int ConfigDelay = ptg_pkg::C_CONFIG - ptg_pkg::C_KEYS;
   localparam int AccessLimit = 64;
+  localparam int IssueGap = 3;
 
   // rst_n at the last few edges
   logic [ConfigDelay-1:0] reset_history;
@@ -40,6 +42,15 @@ module ptg_lookup_chk (
   assert property (@(posedge clk) disable iff (!rst_n) order_read |-> reset_history[0] && $past(
       key_valid
   ));
+
+  // The deferred stream update and its forwarded word are held from one order read to the
+  // third cycle after it, so order reads must be at least that far apart.
+  logic [IssueGap-2:0] issue_history;
+
+  always_ff @(posedge clk) issue_history <= {issue_history[IssueGap-3:0], order_issue};
+
+  order_reads_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) order_issue |-> !(|issue_history));
 
   // reference-price port
   ref_ready_low_on_order_read :
@@ -81,6 +92,7 @@ bind ptg_lookup ptg_lookup_chk u_ptg_lookup_chk (
     .rst_n           (rst_n),
     .key_valid       (record.key_valid),
     .config_valid    (config_out.valid),
+    .order_issue     (order_issue),
     .order_read      (order_read),
     .ports_ready     (status.ports_ready),
     .ref_valid       (s_ref_valid),

@@ -1,8 +1,10 @@
-module tb_ptg_lookup;
+module tb_ptg_lookup
   import ptg_pkg::*;
+#(
+    parameter int NumAccounts = 16,
+    parameter int NumInstruments = 32
+);
 
-  localparam int NumAccounts = 16;
-  localparam int NumInstruments = 32;
   localparam int RandomCycles = 60_000;
   localparam int FailPrintLimit = 20;
   localparam int unsigned DefaultSeed = 32'd31_337;
@@ -74,7 +76,10 @@ module tb_ptg_lookup;
     BinHostParityRead,
     BinOrderParity,
     BinUpdateAtKey,
+    BinUpdateAtRead,
     BinUpdateAfterRead,
+    BinHostAtRead,
+    BinHostAfterCollision,
     BinHostReference,
     BinUpdateDropped,
     BinCount
@@ -121,6 +126,7 @@ module tb_ptg_lookup;
   logic host_done_ram;
   logic [STAGING_WIDTH-1:0] host_expected;
   logic host_expected_bad;
+  longint unsigned host_request_cycle;
 
   task automatic host_begin();
     int unsigned pick;
@@ -135,6 +141,7 @@ module tb_ptg_lookup;
     host_data = random_window();
     host_active = 1'b1;
     host_done_ram = 1'b0;
+    host_request_cycle = cycle;
   endtask
 
   // The RAM cycle of a host access is taken from the unit, because the ack alone does not say
@@ -231,6 +238,9 @@ module tb_ptg_lookup;
     order.instrument = int'(instrument) % NumInstruments;
     orders.push_back(order);
     last_key = cycle;
+
+    // a host access that would take the RAM in the cycle of the order read
+    if (order.read && host_active && host_request_cycle + 1 == cycle) bin_hits[BinHostAtRead]++;
   endtask
 
   task automatic order_snapshot();
@@ -301,6 +311,10 @@ module tb_ptg_lookup;
     reference_bad[index] = 1'b0;
     update_cycle[index] = cycle;
     foreach (orders[position]) begin
+      if (orders[position].read && orders[position].key_cycle == cycle) begin
+        if (orders[position].instrument == index) bin_hits[BinUpdateAtRead]++;
+        if (host_active && host_request_cycle == cycle) bin_hits[BinHostAfterCollision]++;
+      end
       if (orders[position].read && orders[position].key_cycle + 1 == cycle - 1
           && orders[position].instrument == index) begin
         bin_hits[BinUpdateAfterRead]++;
@@ -446,7 +460,7 @@ module tb_ptg_lookup;
 
       // state seen by the edge ending this cycle
       #0.5;
-      if (u_dut.host_go) host_ram_cycle();
+      if (u_dut.host_issue) host_ram_cycle();
       if (s_ref_valid && s_ref_ready) reference_accept();
       if (record.key_valid) order_snapshot();
     end
@@ -459,6 +473,8 @@ module tb_ptg_lookup;
       cycle++;
       if (host_active && table_access.ack) host_finish();
       table_access.request = host_active || table_access.ack;
+      #0.5;
+      if (u_dut.host_issue) host_ram_cycle();
     end
     if (host_active) fail_message("host access never acknowledged");
 

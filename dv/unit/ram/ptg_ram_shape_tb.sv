@@ -1,6 +1,8 @@
 module ptg_ram_shape_tb #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 20,
+    parameter int LATENCY = 1,
+    parameter int ROWS_PER_GROUP = 8,
     parameter int EXPECT_TILE_DEPTH = 0,
     parameter int EXPECT_TILE_WIDTH = 0,
     parameter int EXPECT_TILES = 0,
@@ -11,7 +13,9 @@ module ptg_ram_shape_tb #(
     input  int          operations,
     output logic        done,
     output int          errors,
-    output int          reads_checked
+    output int          reads_checked,
+    output int          reads_after_write,
+    output int          writes_after_read
 );
 
   localparam int HOT_ADDRESSES = 32;
@@ -30,8 +34,10 @@ module ptg_ram_shape_tb #(
   logic [          63:0] state;
 
   ptg_ram_sp #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH         (DEPTH),
+      .WIDTH         (WIDTH),
+      .LATENCY       (LATENCY),
+      .ROWS_PER_GROUP(ROWS_PER_GROUP)
   ) u_ram (
       .clk  (clk),
       .en   (en),
@@ -86,27 +92,39 @@ module ptg_ram_shape_tb #(
 `endif
   endtask
 
+  // reads in flight, index 0 issued in the cycle before
+  logic                  pending_read    [LATENCY];
+  logic [ADDR_WIDTH-1:0] pending_addr    [LATENCY];
+  logic [     WIDTH-1:0] pending_expected[LATENCY];
+  bit                    pending_known   [LATENCY];
+
   initial begin
-    logic                  read_pending;
-    logic [ADDR_WIDTH-1:0] read_addr;
-    logic [     WIDTH-1:0] read_expected;
-    bit                    read_known;
+    logic                  last_write;
+    logic                  last_read;
+    logic [ADDR_WIDTH-1:0] last_addr;
 
     done = 1'b0;
     errors = 0;
     reads_checked = 0;
+    reads_after_write = 0;
+    writes_after_read = 0;
     en = 1'b0;
     we = 1'b0;
     addr = '0;
     wdata = '0;
-    read_pending = 1'b0;
-    read_addr = '0;
-    read_expected = '0;
-    read_known = 1'b0;
+    last_write = 1'b0;
+    last_read = 1'b0;
+    last_addr = '0;
     foreach (written[entry]) written[entry] = 1'b0;
+    foreach (pending_read[stage]) begin
+      pending_read[stage] = 1'b0;
+      pending_addr[stage] = '0;
+      pending_expected[stage] = '0;
+      pending_known[stage] = 1'b0;
+    end
 
     @(negedge clk);
-    state = seed ^ 64'(DEPTH) << 32 ^ 64'(WIDTH) ^ 64'h9e37_79b9_7f4a_7c15;
+    state = seed ^ 64'(DEPTH) << 32 ^ 64'(WIDTH) ^ 64'(LATENCY) << 48 ^ 64'h9e37_79b9_7f4a_7c15;
     check_shape();
 
     // Most traffic goes to a few addresses at the ends and at tile boundaries, so that
@@ -125,34 +143,57 @@ module ptg_ram_shape_tb #(
       endcase
     end
 
-    for (int operation = 0; operation < operations; operation++) begin
+    // the last LATENCY cycles are idle and only drain the reads in flight
+    for (int operation = 0; operation < operations + LATENCY; operation++) begin
       logic [63:0] draw;
 
       // next access
       draw = next_random();
-      en = draw[6:0] < 7'd104;
+      en = draw[6:0] < 7'd104 && operation < operations;
       we = draw[7];
       addr = draw[9:8] == 2'd0 ? random_address() : hot[draw[20:16]];
       wdata = random_word();
 
-      // The previous read is checked while the next access is already applied, so that a
-      // read path that follows the live address instead of the registered one is caught.
+      // A quarter of the accesses after a write read the written address, and a quarter of
+      // those after a read write over the address being read.
+      if (draw[23:22] == 2'd0 && last_write) begin
+        we   = 1'b0;
+        addr = last_addr;
+      end else if (draw[23:22] == 2'd0 && last_read) begin
+        we   = 1'b1;
+        addr = last_addr;
+      end
+      if (en && !we && last_write && addr == last_addr) reads_after_write++;
+      if (en && we && last_read && addr == last_addr) writes_after_read++;
+      last_write = en && we;
+      last_read  = en && !we;
+      last_addr  = addr;
+
+      // The read issued LATENCY cycles ago is checked while the next access is already
+      // applied, so that data arriving a cycle early or late, or a read path that follows the
+      // live address, is caught.
       #2;
-      if (read_pending && read_known) begin
+      if (pending_read[LATENCY-1] && pending_known[LATENCY-1]) begin
         reads_checked++;
-        if (rdata !== read_expected) begin
+        if (rdata !== pending_expected[LATENCY-1]) begin
           errors++;
           if (errors <= ERROR_PRINT_LIMIT) begin
-            $display("ERROR: %0dx%0d read of %0d returned %h, expected %h", DEPTH, WIDTH,
-                     read_addr, rdata, read_expected);
+            $display("ERROR: %0dx%0d latency %0d read of %0d returned %h, expected %h", DEPTH,
+                     WIDTH, LATENCY, pending_addr[LATENCY-1], rdata, pending_expected[LATENCY-1]);
           end
         end
       end
 
-      read_pending = en && !we;
-      read_addr = addr;
-      read_expected = expected_mem[addr];
-      read_known = written[addr];
+      for (int stage = LATENCY - 1; stage > 0; stage--) begin
+        pending_read[stage] = pending_read[stage-1];
+        pending_addr[stage] = pending_addr[stage-1];
+        pending_expected[stage] = pending_expected[stage-1];
+        pending_known[stage] = pending_known[stage-1];
+      end
+      pending_read[0] = en && !we;
+      pending_addr[0] = addr;
+      pending_expected[0] = expected_mem[addr];
+      pending_known[0] = written[addr];
       if (en && we) begin
         expected_mem[addr] = wdata;
         written[addr] = 1'b1;
