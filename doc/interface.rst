@@ -645,11 +645,13 @@ just before it. The state changes of a rejected order-side message, an invalid r
 with a parity error are discarded.
 
 Reports are expected to answer messages that have left the egress. A report is applied as
-specified below when the new order that inserted its key, and any replace whose pending values it
-uses, committed at least 32 cycles before the report. Otherwise the gate either applies it as
-specified or counts it in ``REPORTS_UNKNOWN`` without effect. No exchange can produce this case,
-because an order-side message leaves the egress 7 cycles after its commit and a report commits at
-least 25 cycles after its ``tlast``.
+specified below when the new order that inserted its key committed at least 32 cycles before the
+report, and, for a fill, when no replace ack of its order committed less than 32 cycles after the
+replace that it acknowledged. Otherwise the gate either applies the report as specified or counts
+it in ``REPORTS_UNKNOWN`` without effect. No exchange can produce these cases, because an
+order-side message leaves the egress 7 cycles after its commit and a report commits at least 25
+cycles after its ``tlast``. A fill for an order whose replace has committed but is not yet
+acknowledged is an ordinary case and is applied as specified.
 
 Open-order book
 ~~~~~~~~~~~~~~~
