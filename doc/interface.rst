@@ -822,11 +822,11 @@ Reset and init
 
 The block has one clock and one reset, so a reset always covers the whole block. In every cycle in which ``rst_n``
 is low, every ready and valid output is low and ``irq`` is low, so no transfer completes on any
-port during reset. Reset clears the control state,
-registers, counters, kill state and the flop tables (templates invalid, sessions disabled), then
-an init sweep writes every SRAM entry to zero data with valid parity (configs disabled, reference
-prices invalid, state tables empty). The sweep takes at most 2 x max(``NUM_INSTRUMENTS``, ``NUM_ACCOUNTS``) + 64 cycles.
-Until it ends (``STATUS.INIT_DONE``) the stream ports are not ready and table commands answer
+port during reset. Reset clears the control state, registers, counters, kill state and the flop
+tables (templates invalid, sessions disabled), then an init sweep writes every SRAM entry to zero
+data with valid parity (configs disabled, reference prices invalid, state tables empty, every
+order slot in the free list). The sweep takes at most 2 x max(``NUM_INSTRUMENTS``,
+``NUM_ACCOUNTS``, ``NUM_ORDERS``) + 64 cycles. Until it ends (``STATUS.INIT_DONE``) the stream ports are not ready and table commands answer
 ``SLVERR``, while register reads and writes work from the first cycle after reset.
 
 Host interface
