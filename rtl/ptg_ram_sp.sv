@@ -110,7 +110,11 @@ module ptg_ram_sp #(
         end
       end
     end else begin : g_single_row
-      assign tile_addr  = TILE_ADDR_WIDTH'(addr);
+      if (ADDR_WIDTH == TILE_ADDR_WIDTH) begin : g_full_tile
+        assign tile_addr = addr;
+      end else begin : g_part_tile
+        assign tile_addr = TILE_ADDR_WIDTH'(addr);
+      end
       assign row_select = en;
     end
 
