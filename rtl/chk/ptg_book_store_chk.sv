@@ -1,0 +1,95 @@
+module ptg_book_store_chk #(
+    parameter  int QUEUE_DEPTH = 4,
+    localparam int CountWidth  = $clog2(QUEUE_DEPTH + 1)
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  init_start,
+    input logic                  init_done,
+    input logic                  sweep_active,
+    input logic                  order_read,
+    input logic                  report_read,
+    input logic                  order_hold,
+    input logic                  host_read,
+    input logic                  host_hold,
+    input logic                  host_valid,
+    input logic                  read_valid,
+    input logic                  write,
+    input logic                  write_issue,
+    input logic                  read_issue,
+    input logic [CountWidth-1:0] queue_count,
+    input logic [CountWidth-1:0] queue_kept
+);
+
+  localparam logic [CountWidth-1:0] QueueFull = CountWidth'(QUEUE_DEPTH);
+  localparam int DrainLimit = 8;
+  localparam int HostLimit = 16;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // lookups
+  lookups_after_sweep :
+  assert property ((order_read || report_read || write) |-> !sweep_active && !init_start);
+
+  one_held_order :
+  assert property (order_read |-> !order_hold);
+
+  // a report read goes at once, and an order read that meets one waits a cycle
+  report_read_returns :
+  assert property (report_read |-> ##3 read_valid);
+
+  order_read_returns :
+  assert property (order_read |-> ##[3:4] read_valid);
+
+  // write queue: never full when a write arrives, and drained within a few cycles
+  queue_never_overflows :
+  assert property (write |-> queue_kept != QueueFull);
+
+  queue_in_range :
+  assert property (queue_count <= QueueFull);
+
+  // a queued write never shares a cycle with a read, so every read sees it either in the RAM
+  // or in the queue
+  write_apart_from_reads :
+  assert property (write_issue |-> !read_issue);
+
+  queue_drains :
+  assert property (queue_count != '0 |-> ##[0:DrainLimit] write_issue);
+
+  // host reads, one at a time
+  host_one_at_a_time :
+  assert property (host_read |-> !host_hold);
+
+  host_returns :
+  assert property (host_read |-> ##[3:HostLimit] host_valid);
+
+  // init
+  done_held :
+  assert property (init_done && !init_start |=> init_done);
+
+endmodule
+
+bind ptg_book_store ptg_book_store_chk #(
+    .QUEUE_DEPTH(QueueDepth)
+) u_ptg_book_store_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .init_start  (init_start),
+    .init_done   (init_done),
+    .sweep_active(sweep_active),
+    .order_read  (order_read),
+    .report_read (report_read),
+    .order_hold  (order_hold),
+    .host_read   (host_read),
+    .host_hold   (host_hold),
+    .host_valid  (host_valid),
+    .read_valid  (read_valid),
+    .write       (write),
+    .write_issue (write_issue),
+    .read_issue  (order_issue || report_issue || host_issue),
+    .queue_count (queue_count),
+    .queue_kept  (queue_kept)
+);
