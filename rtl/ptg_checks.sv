@@ -6,6 +6,7 @@ module ptg_checks
           ptg_record_if.sink   record,
           ptg_config_if.sink   config_in,
           ptg_frame_if.sink    frame,
+          ptg_kill_if.pipeline kill,
           ptg_parity_if.source parity,
           ptg_check_if.source  check
 );
@@ -42,8 +43,16 @@ module ptg_checks
       && record.present[FIELD_CLORDID] && record.present[FIELD_SIDE]
       && record.present[FIELD_QUANTITY] && record.present[FIELD_PRICE];
 
+  // kill state of the message, sampled with its keys
+  logic record_killed;
+
+  assign kill.account = record.account;
+  assign record_killed = kill.global_kill || kill.session_kill[record.session]
+      || (record.present[FIELD_ACCOUNT] && record.account_in_range && kill.account_kill);
+
   // key stage, c15 to c19
   logic                             key_matched;
+  logic                             key_killed;
   logic                             key_order;
   logic                             key_account_used;
   logic                             key_instrument_used;
@@ -71,6 +80,7 @@ module ptg_checks
   always_ff @(posedge clk) begin
     if (record.key_valid) begin
       key_matched <= record.matched;
+      key_killed <= record_order && record_killed;
       key_order <= record_order;
       key_account_used <= record_order && record.present[FIELD_ACCOUNT] && record.account_in_range;
       key_instrument_used <= record_order && record.present[FIELD_INSTRUMENT]
@@ -210,6 +220,7 @@ module ptg_checks
       price_fail[int'(REASON_TRUNCATED)] <= key_truncated;
       price_fail[int'(REASON_TEMPLATE)] <= !key_matched;
       price_fail[int'(REASON_SESSION)] <= key_session_disabled;
+      price_fail[int'(REASON_KILLED)] <= key_killed;
       price_fail[int'(REASON_PARITY)] <= parity_any_bad;
       price_fail[int'(REASON_FIELD)] <= key_field_error || (key_order && record.price_saturated);
       price_fail[int'(REASON_ACCOUNT)] <= key_account_used && config_account_disabled;

@@ -1,14 +1,28 @@
 rtl/chk/ptg_audit_chk.sv
 rtl/chk/ptg_axil_chk.sv
+rtl/chk/ptg_book_chk.sv
+rtl/chk/ptg_book_commit_chk.sv
+rtl/chk/ptg_book_index_chk.sv
+rtl/chk/ptg_book_lookup_chk.sv
+rtl/chk/ptg_book_report_chk.sv
+rtl/chk/ptg_book_store_chk.sv
 rtl/chk/ptg_checks_chk.sv
 rtl/chk/ptg_control_chk.sv
 rtl/chk/ptg_egress_chk.sv
+rtl/chk/ptg_exposure_chk.sv
+rtl/chk/ptg_exposure_store_chk.sv
 rtl/chk/ptg_extractor_chk.sv
 rtl/chk/ptg_fifo_chk.sv
 rtl/chk/ptg_framer_chk.sv
+rtl/chk/ptg_free_list_chk.sv
 rtl/chk/ptg_hold_line_chk.sv
+rtl/chk/ptg_kill_chk.sv
 rtl/chk/ptg_lookup_chk.sv
 rtl/chk/ptg_mul_sat_chk.sv
 rtl/chk/ptg_notice_chk.sv
+rtl/chk/ptg_position_chk.sv
 rtl/chk/ptg_ram_sp_chk.sv
+rtl/chk/ptg_scope_lists_chk.sv
+rtl/chk/ptg_scope_lists_table_chk.sv
+rtl/chk/ptg_sequencer_chk.sv
 rtl/chk/ptg_verdict_chk.sv

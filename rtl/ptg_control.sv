@@ -1,12 +1,14 @@
 module ptg_control
   import ptg_pkg::*;
 #(
-    parameter bit MASS_CANCEL_EN  = 1'b1,
-    parameter bit AUDIT_EN        = 1'b1,
-    parameter bit RATIO_EN        = 1'b1,
-    parameter int NUM_ACCOUNTS    = DEFAULT_ACCOUNTS,
-    parameter int NUM_INSTRUMENTS = DEFAULT_INSTRUMENTS,
-    parameter int NUM_ORDERS      = DEFAULT_ORDERS
+    parameter bit MASS_CANCEL_EN       = 1'b1,
+    parameter bit AUDIT_EN             = 1'b1,
+    parameter bit RATIO_EN             = 1'b1,
+    parameter int NUM_ACCOUNTS         = DEFAULT_ACCOUNTS,
+    parameter int NUM_INSTRUMENTS      = DEFAULT_INSTRUMENTS,
+    parameter int NUM_ORDERS           = DEFAULT_ORDERS,
+    parameter int NUM_POSITION_BUCKETS = DEFAULT_POSITION_BUCKETS,
+    parameter int NUM_BOOK_BUCKETS     = DEFAULT_BOOK_BUCKETS
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,8 +41,21 @@ module ptg_control
     ptg_session_if.table_side  order_session,
     ptg_session_if.table_side  report_session,
     ptg_ctrl_if.control        lookup_ctrl,
+    ptg_ctrl_if.control        book_ctrl,
+    ptg_ctrl_if.control        exposure_ctrl,
+    ptg_ctrl_if.control        position_ctrl,
+    ptg_ctrl_if.control        lists_ctrl,
     ptg_table_if.host          lookup_table,
+    ptg_table_if.host          exposure_table,
+    ptg_table_if.host          position_table,
+    ptg_table_if.host          book_table,
+    ptg_table_if.host          lists_table,
     ptg_parity_if.sink         order_parity,
+    ptg_parity_if.sink         report_parity,
+    ptg_parity_if.sink         list_parity,
+    ptg_parity_if.sink         free_parity,
+    ptg_report_event_if.sink   report_event,
+    ptg_kill_host_if.control   kill,
     ptg_verdict_if.sink        verdict,
     ptg_record_if.sink         report_record
 );
@@ -65,7 +80,14 @@ module ptg_control
   localparam address_t OffsetCounters = 12'h100;
   localparam address_t OffsetVerdictCount = 12'h100;
   localparam address_t OffsetReportsInvalid = 12'h184;
+  localparam address_t OffsetReportsUnknown = 12'h188;
   localparam address_t OffsetReportsByKind = 12'h1A0;
+  localparam address_t OffsetKillControl = 12'h200;
+  localparam address_t OffsetKillStatus = 12'h204;
+  localparam address_t OffsetSessionKillLow = 12'h208;
+  localparam address_t OffsetSessionKillHigh = 12'h20C;
+  localparam address_t OffsetAccountKillIndex = 12'h210;
+  localparam address_t OffsetAccountKillState = 12'h214;
 
   localparam logic [31:0] IdValue = 32'h5054_4731;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -145,7 +167,9 @@ module ptg_control
       OffsetParityLog,
       OffsetParityInject,
       OffsetTableControl,
-      OffsetTableIndex:
+      OffsetTableIndex,
+      OffsetKillControl,
+      OffsetAccountKillIndex:
       write_writable = 1'b1;
       default: write_writable = in_staging(write_address);
     endcase
@@ -163,6 +187,8 @@ module ptg_control
   logic parity_inject_write;
   logic command_valid;
   logic index_write;
+  logic kill_write;
+  logic kill_index_write;
   logic data_write;
   logic [4:0] data_word;
 
@@ -174,13 +200,19 @@ module ptg_control
   assign parity_inject_write = write_enable && write_address == OffsetParityInject;
   assign command_valid = write_enable && write_address == OffsetTableControl;
   assign index_write = write_enable && write_address == OffsetTableIndex;
+  assign kill_write = write_enable && write_address == OffsetKillControl;
+  assign kill_index_write = write_enable && write_address == OffsetAccountKillIndex;
   assign data_write = write_enable && in_staging(write_address);
   assign data_word = 5'((write_address - OffsetData) >> 2);
 
-  // init sweep start and port readiness
+  // init sweep of every RAM owner, started together
   logic init_pending;
   logic init_start_q;
   logic ports_ready_q;
+  logic init_done_all;
+
+  assign init_done_all = lookup_ctrl.init_done && book_ctrl.init_done && exposure_ctrl.init_done
+      && position_ctrl.init_done && lists_ctrl.init_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -190,11 +222,15 @@ module ptg_control
     end else begin
       init_pending  <= 1'b0;
       init_start_q  <= init_pending;
-      ports_ready_q <= ports_ready_q || lookup_ctrl.init_done;
+      ports_ready_q <= ports_ready_q || init_done_all;
     end
   end
 
   assign lookup_ctrl.init_start = init_start_q;
+  assign book_ctrl.init_start = init_start_q;
+  assign exposure_ctrl.init_start = init_start_q;
+  assign position_ctrl.init_start = init_start_q;
+  assign lists_ctrl.init_start = init_start_q;
   assign status.ports_ready = ports_ready_q;
 
   // bank commit: a commit written in cycle w is seen by a first beat in w + 4
@@ -237,8 +273,11 @@ module ptg_control
   logic [TABLE_INDEX_WIDTH-1:0] host_parity_index;
 
   ptg_table_access #(
-      .NUM_ACCOUNTS   (NUM_ACCOUNTS),
-      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+      .NUM_ACCOUNTS        (NUM_ACCOUNTS),
+      .NUM_INSTRUMENTS     (NUM_INSTRUMENTS),
+      .NUM_ORDERS          (NUM_ORDERS),
+      .NUM_POSITION_BUCKETS(NUM_POSITION_BUCKETS),
+      .NUM_BOOK_BUCKETS    (NUM_BOOK_BUCKETS)
   ) u_table_access (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -268,7 +307,11 @@ module ptg_control
       .report_templates(report_templates),
       .order_session   (order_session),
       .report_session  (report_session),
-      .lookup_table    (lookup_table)
+      .lookup_table    (lookup_table),
+      .exposure_table  (exposure_table),
+      .position_table  (position_table),
+      .book_table      (book_table),
+      .lists_table     (lists_table)
   );
 
   // report fields are taken with the keys and used when the report's price is valid
@@ -297,9 +340,13 @@ module ptg_control
     end
   end
 
-  // parity events, first by source: order, report, host read
+  // parity events, logged in this order: order, report template or session, report state entry,
+  // list maintenance, free list, host read
   logic order_parity_hit;
   logic report_parity_hit;
+  logic state_parity_hit;
+  logic list_parity_hit;
+  logic free_parity_hit;
   logic first_valid;
   table_e first_table;
   logic [TABLE_INDEX_WIDTH-1:0] first_index;
@@ -307,6 +354,9 @@ module ptg_control
   assign order_parity_hit = order_parity.event_valid;
   assign report_parity_hit = report_record.price_valid
       && (report_template_parity_error || report_session_parity_error);
+  assign state_parity_hit = report_parity.event_valid;
+  assign list_parity_hit = list_parity.event_valid;
+  assign free_parity_hit = free_parity.event_valid;
 
   always_comb begin
     first_valid = 1'b1;
@@ -319,12 +369,21 @@ module ptg_control
       first_table = report_template_parity_error ? TABLE_REPORT_TEMPLATE : TABLE_SESSION_CONFIG;
       first_index = report_template_parity_error ? TABLE_INDEX_WIDTH'(report_template_index)
           : TABLE_INDEX_WIDTH'(report_session_id);
+    end else if (state_parity_hit) begin
+      first_table = report_parity.table_id;
+      first_index = report_parity.index;
+    end else if (list_parity_hit) begin
+      first_table = list_parity.table_id;
+      first_index = list_parity.index;
+    end else if (free_parity_hit) begin
+      first_table = free_parity.table_id;
+      first_index = free_parity.index;
     end else if (!host_parity_event) begin
       first_valid = 1'b0;
     end
   end
 
-  logic [1:0] parity_add_q;
+  logic [2:0] parity_add_q;
   logic first_valid_q;
   table_e first_table_q;
   logic [TABLE_INDEX_WIDTH-1:0] first_index_q;
@@ -336,7 +395,8 @@ module ptg_control
       first_table_q <= TABLE_ORDER_TEMPLATE;
       first_index_q <= '0;
     end else begin
-      parity_add_q  <= 2'(order_parity_hit) + 2'(report_parity_hit) + 2'(host_parity_event);
+      parity_add_q  <= 3'(order_parity_hit) + 3'(report_parity_hit) + 3'(state_parity_hit)
+          + 3'(list_parity_hit) + 3'(free_parity_hit) + 3'(host_parity_event);
       first_valid_q <= first_valid;
       first_table_q <= first_table;
       first_index_q <= first_index;
@@ -399,45 +459,70 @@ module ptg_control
 
   // interrupts
   logic irq_parity;
+  logic irq_kill;
   logic [IrqBits-1:0] irq_mask;
   logic [IrqBits-1:0] irq_status;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_parity <= 1'b0;
+      irq_kill   <= 1'b0;
       irq_mask   <= '0;
     end else begin
       // A log clear in the same cycle must not swallow the interrupt of an event that found the
       // log empty.
       irq_parity <= (irq_parity && !(irq_status_write && write_data[0]))
           || (first_valid_q && !log_valid);
+      irq_kill <= (irq_kill && !(irq_status_write && write_data[1])) || kill.changed;
       if (irq_mask_write) begin
         irq_mask <= write_data[IrqBits-1:0];
       end
     end
   end
 
-  assign irq_status = {2'b00, irq_parity};
+  assign irq_status = {1'b0, irq_kill, irq_parity};
   assign irq = rst_n && |(irq_status & irq_mask);
+
+  // kill registers
+  logic [ACCOUNT_ID_WIDTH-1:0] kill_account_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_account_index <= '0;
+    end else if (kill_index_write) begin
+      kill_account_index <= write_data[ACCOUNT_ID_WIDTH-1:0];
+    end
+  end
+
+  assign kill.write = kill_write;
+  assign kill.write_data = write_data;
+  assign kill.status_account = kill_account_index;
 
   // event counters
   logic [NUM_REASONS-1:0] verdict_hit;
   logic report_invalid_hit;
+  logic state_invalid_hit;
+  logic report_unknown_hit;
   logic [NUM_REPORT_KINDS-1:0] report_kind_hit;
   logic [31:0] verdict_count[NUM_REASONS];
   logic [31:0] reports_invalid;
+  logic [31:0] reports_unknown;
   logic [31:0] reports_by_kind[NUM_REPORT_KINDS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       verdict_hit        <= '0;
       report_invalid_hit <= 1'b0;
+      state_invalid_hit  <= 1'b0;
+      report_unknown_hit <= 1'b0;
       report_kind_hit    <= '0;
     end else begin
       for (int r = 0; r < NUM_REASONS; r++) begin
         verdict_hit[r] <= verdict.valid && verdict.reason == reason_e'(r);
       end
       report_invalid_hit <= report_record.price_valid && report_record.report_invalid;
+      state_invalid_hit  <= report_event.invalid;
+      report_unknown_hit <= report_event.unknown;
       for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
         report_kind_hit[k] <= report_record.price_valid && !report_record.report_invalid
             && int'(report_kind) == k;
@@ -451,6 +536,7 @@ module ptg_control
         verdict_count[r] <= '0;
       end
       reports_invalid <= '0;
+      reports_unknown <= '0;
       for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
         reports_by_kind[k] <= '0;
       end
@@ -458,7 +544,8 @@ module ptg_control
       for (int r = 0; r < NUM_REASONS; r++) begin
         verdict_count[r] <= verdict_count[r] + 32'(verdict_hit[r]);
       end
-      reports_invalid <= reports_invalid + 32'(report_invalid_hit);
+      reports_invalid <= reports_invalid + 32'(report_invalid_hit) + 32'(state_invalid_hit);
+      reports_unknown <= reports_unknown + 32'(report_unknown_hit);
       for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
         reports_by_kind[k] <= reports_by_kind[k] + 32'(report_kind_hit[k]);
       end
@@ -466,10 +553,11 @@ module ptg_control
   end
 
   // read mux, registered in the host interface
-  // CANCELS_GENERATED and REPORTS_UNKNOWN read zero until the state units exist
+  // CANCELS_GENERATED reads zero until the cancel generator exists
   localparam int CounterWords = 64;
   localparam int VerdictWord = int'(OffsetVerdictCount[7:2]);
   localparam int ReportsInvalidWord = int'(OffsetReportsInvalid[7:2]);
+  localparam int ReportsUnknownWord = int'(OffsetReportsUnknown[7:2]);
   localparam int ReportsByKindWord = int'(OffsetReportsByKind[7:2]);
 
   typedef logic [31:0][31:0] staging_words_t;
@@ -483,6 +571,7 @@ module ptg_control
       counter_words[VerdictWord+r] = verdict_count[r];
     end
     counter_words[ReportsInvalidWord] = reports_invalid;
+    counter_words[ReportsUnknownWord] = reports_unknown;
     for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
       counter_words[ReportsByKindWord+k] = reports_by_kind[k];
     end
@@ -497,7 +586,7 @@ module ptg_control
       OffsetId: read_data = IdValue;
       OffsetVersion: read_data = VersionValue;
       OffsetFeatures: read_data = FeaturesValue;
-      OffsetControl, OffsetCommit, OffsetTableControl: read_data = '0;
+      OffsetControl, OffsetCommit, OffsetTableControl, OffsetKillControl: read_data = '0;
       OffsetStatus:
       read_data = {27'd0, table_parity, shadow_hold, table_busy, active_bank_q, ports_ready_q};
       OffsetIrqStatus: read_data = 32'(irq_status);
@@ -506,6 +595,11 @@ module ptg_control
       OffsetParityLog: read_data = {log_valid, 2'd0, log_table, 4'd0, log_index};
       OffsetParityInject: read_data = {23'd0, inject_arm_q, 3'd0, inject_table_q};
       OffsetTableIndex: read_data = 32'(table_index);
+      OffsetKillStatus: read_data = {31'd0, kill.global_kill};
+      OffsetSessionKillLow: read_data = kill.session_kill[31:0];
+      OffsetSessionKillHigh: read_data = kill.session_kill[63:32];
+      OffsetAccountKillIndex: read_data = 32'(kill_account_index);
+      OffsetAccountKillState: read_data = {31'd0, kill.account_kill};
       default: begin
         if (in_staging(read_address)) begin
           read_data = staging_words[read_address[6:2]];

@@ -1,5 +1,7 @@
 rtl/ptg_hash_pkg.sv
 rtl/ptg_pkg.sv
+rtl/ptg_book_pkg.sv
+rtl/ptg_table_layout_pkg.sv
 rtl/if/ptg_beat_if.sv
 rtl/if/ptg_frame_if.sv
 rtl/if/ptg_template_if.sv
@@ -31,6 +33,7 @@ rtl/ptg_extractor.sv
 rtl/ptg_lookup.sv
 rtl/ptg_collar.sv
 rtl/ptg_checks.sv
+rtl/ptg_kill.sv
 rtl/ptg_verdict.sv
 rtl/ptg_egress.sv
 rtl/ptg_notice.sv
@@ -38,4 +41,17 @@ rtl/ptg_audit.sv
 rtl/ptg_axil.sv
 rtl/ptg_table_access.sv
 rtl/ptg_control.sv
+rtl/ptg_free_list.sv
+rtl/ptg_book_index.sv
+rtl/ptg_book_store.sv
+rtl/ptg_book_lookup.sv
+rtl/ptg_book_report.sv
+rtl/ptg_book_commit.sv
+rtl/ptg_book.sv
+rtl/ptg_exposure_store.sv
+rtl/ptg_exposure.sv
+rtl/ptg_position.sv
+rtl/ptg_scope_lists_table.sv
+rtl/ptg_scope_lists.sv
+rtl/ptg_sequencer.sv
 rtl/ptg_gate.sv

@@ -88,8 +88,20 @@ module ptg_gate
   // unit connections
   ptg_status_if status ();
   ptg_ctrl_if lookup_ctrl ();
+  ptg_ctrl_if book_ctrl ();
+  ptg_ctrl_if exposure_ctrl ();
+  ptg_ctrl_if position_ctrl ();
+  ptg_ctrl_if lists_ctrl ();
   ptg_table_if lookup_table ();
+  ptg_table_if exposure_table ();
+  ptg_table_if position_table ();
+  ptg_table_if book_table ();
+  ptg_table_if lists_table ();
+  ptg_parity_if check_parity ();
   ptg_parity_if order_parity ();
+  ptg_parity_if report_parity ();
+  ptg_parity_if list_parity ();
+  ptg_parity_if free_parity ();
   ptg_credit_if credit ();
 
   ptg_beat_if order_beat ();
@@ -107,6 +119,17 @@ module ptg_gate
   ptg_template_if report_templates ();
   ptg_session_if report_session ();
   ptg_record_if report_record ();
+
+  ptg_commit_if commit ();
+  ptg_result_if book_result ();
+  ptg_result_if exposure_result ();
+  ptg_result_if position_result ();
+  ptg_book_if book_state ();
+  ptg_prefetch_if prefetch ();
+  ptg_list_if list_change ();
+  ptg_kill_if kill_pipeline ();
+  ptg_kill_host_if kill_host ();
+  ptg_report_event_if report_event ();
 
   // order ingress
   ptg_framer #(
@@ -172,16 +195,115 @@ module ptg_gate
       .record   (order_record),
       .config_in(order_config),
       .frame    (order_frame),
-      .parity   (order_parity),
+      .kill     (kill_pipeline),
+      .parity   (check_parity),
       .check    (order_check)
+  );
+
+  ptg_kill #(
+      .NUM_ACCOUNTS(NUM_ACCOUNTS)
+  ) u_kill (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipeline(kill_pipeline),
+      .host    (kill_host)
+  );
+
+  // state core
+  ptg_sequencer u_sequencer (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .order_frame    (order_frame),
+      .report_frame   (report_frame),
+      .exposure_table (exposure_table),
+      .position_table (position_table),
+      .verdict        (verdict),
+      .book_result    (book_result),
+      .exposure_result(exposure_result),
+      .position_result(position_result),
+      .commit         (commit),
+      .report_event   (report_event),
+      .report_parity  (report_parity),
+      .kill_raise     (kill_host)
+  );
+
+  ptg_book #(
+      .NUM_ACCOUNTS    (NUM_ACCOUNTS),
+      .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
+      .NUM_ORDERS      (NUM_ORDERS),
+      .NUM_BOOK_BUCKETS(NUM_BOOK_BUCKETS)
+  ) u_book (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .order_record (order_record),
+      .check        (order_check),
+      .report_record(report_record),
+      .commit       (commit),
+      .book_out     (book_state),
+      .prefetch     (prefetch),
+      .list         (list_change),
+      .result       (book_result),
+      .table_access (book_table),
+      .free_parity  (free_parity),
+      .ctrl         (book_ctrl)
+  );
+
+  ptg_exposure #(
+      .NUM_ACCOUNTS(NUM_ACCOUNTS)
+  ) u_exposure (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .order_record(order_record),
+      .config_in   (order_config),
+      .check       (order_check),
+      .prefetch    (prefetch),
+      .commit      (commit),
+      .book        (book_state),
+      .result      (exposure_result),
+      .table_access(exposure_table),
+      .ctrl        (exposure_ctrl)
+  );
+
+  ptg_position #(
+      .NUM_ACCOUNTS        (NUM_ACCOUNTS),
+      .NUM_INSTRUMENTS     (NUM_INSTRUMENTS),
+      .NUM_POSITION_BUCKETS(NUM_POSITION_BUCKETS)
+  ) u_position (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .order_record(order_record),
+      .check       (order_check),
+      .prefetch    (prefetch),
+      .commit      (commit),
+      .book        (book_state),
+      .result      (position_result),
+      .table_access(position_table),
+      .ctrl        (position_ctrl)
+  );
+
+  ptg_scope_lists #(
+      .NUM_ACCOUNTS(NUM_ACCOUNTS),
+      .NUM_ORDERS  (NUM_ORDERS)
+  ) u_scope_lists (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .list        (list_change),
+      .table_access(lists_table),
+      .parity      (list_parity),
+      .ctrl        (lists_ctrl)
   );
 
   // verdict and outputs
   ptg_verdict u_verdict (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .check  (order_check),
-      .verdict(verdict)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .check          (order_check),
+      .check_parity   (check_parity),
+      .book_result    (book_result),
+      .exposure_result(exposure_result),
+      .position_result(position_result),
+      .verdict        (verdict),
+      .order_parity   (order_parity)
   );
 
   ptg_egress u_egress (
@@ -262,12 +384,14 @@ module ptg_gate
 
   // registers and tables
   ptg_control #(
-      .MASS_CANCEL_EN (MASS_CANCEL_EN),
-      .AUDIT_EN       (AUDIT_EN),
-      .RATIO_EN       (RATIO_EN),
-      .NUM_ACCOUNTS   (NUM_ACCOUNTS),
-      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
-      .NUM_ORDERS     (NUM_ORDERS)
+      .MASS_CANCEL_EN      (MASS_CANCEL_EN),
+      .AUDIT_EN            (AUDIT_EN),
+      .RATIO_EN            (RATIO_EN),
+      .NUM_ACCOUNTS        (NUM_ACCOUNTS),
+      .NUM_INSTRUMENTS     (NUM_INSTRUMENTS),
+      .NUM_ORDERS          (NUM_ORDERS),
+      .NUM_POSITION_BUCKETS(NUM_POSITION_BUCKETS),
+      .NUM_BOOK_BUCKETS    (NUM_BOOK_BUCKETS)
   ) u_control (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -297,8 +421,21 @@ module ptg_gate
       .order_session   (order_session),
       .report_session  (report_session),
       .lookup_ctrl     (lookup_ctrl),
+      .book_ctrl       (book_ctrl),
+      .exposure_ctrl   (exposure_ctrl),
+      .position_ctrl   (position_ctrl),
+      .lists_ctrl      (lists_ctrl),
       .lookup_table    (lookup_table),
+      .exposure_table  (exposure_table),
+      .position_table  (position_table),
+      .book_table      (book_table),
+      .lists_table     (lists_table),
       .order_parity    (order_parity),
+      .report_parity   (report_parity),
+      .list_parity     (list_parity),
+      .free_parity     (free_parity),
+      .report_event    (report_event),
+      .kill            (kill_host),
       .verdict         (verdict),
       .report_record   (report_record)
   );

@@ -1,8 +1,12 @@
 module ptg_table_access
   import ptg_pkg::*;
+  import ptg_table_layout_pkg::*;
 #(
-    parameter int NUM_ACCOUNTS    = DEFAULT_ACCOUNTS,
-    parameter int NUM_INSTRUMENTS = DEFAULT_INSTRUMENTS
+    parameter int NUM_ACCOUNTS         = DEFAULT_ACCOUNTS,
+    parameter int NUM_INSTRUMENTS      = DEFAULT_INSTRUMENTS,
+    parameter int NUM_ORDERS           = DEFAULT_ORDERS,
+    parameter int NUM_POSITION_BUCKETS = DEFAULT_POSITION_BUCKETS,
+    parameter int NUM_BOOK_BUCKETS     = DEFAULT_BOOK_BUCKETS
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,30 +42,14 @@ module ptg_table_access
     ptg_template_if.table_side report_templates,
     ptg_session_if.table_side  order_session,
     ptg_session_if.table_side  report_session,
-    ptg_table_if.host          lookup_table
+    ptg_table_if.host          lookup_table,
+    ptg_table_if.host          exposure_table,
+    ptg_table_if.host          position_table,
+    ptg_table_if.host          book_table,
+    ptg_table_if.host          lists_table
 );
 
-  function automatic int widest_entry();
-    int width;
-    width = TEMPLATE_WIDTH;
-    if (SESSION_CONFIG_WIDTH > width) width = SESSION_CONFIG_WIDTH;
-    if (CANCEL_IMAGE_WIDTH > width) width = CANCEL_IMAGE_WIDTH;
-    if (INSTRUMENT_CONFIG_WIDTH > width) width = INSTRUMENT_CONFIG_WIDTH;
-    if (ACCOUNT_CONFIG_WIDTH > width) width = ACCOUNT_CONFIG_WIDTH;
-    if (REFERENCE_PRICE_WIDTH > width) width = REFERENCE_PRICE_WIDTH;
-    return width;
-  endfunction
-
-  localparam int EntryWidth = widest_entry();
-
-  // table ids as plain numbers, so that an id written by the host can be compared with them
-  localparam logic [4:0] IdOrderTemplate = TABLE_ORDER_TEMPLATE;
-  localparam logic [4:0] IdReportTemplate = TABLE_REPORT_TEMPLATE;
-  localparam logic [4:0] IdSessionConfig = TABLE_SESSION_CONFIG;
-  localparam logic [4:0] IdCancelImage = TABLE_CANCEL_IMAGE;
-  localparam logic [4:0] IdInstrumentConfig = TABLE_INSTRUMENT_CONFIG;
-  localparam logic [4:0] IdAccountConfig = TABLE_ACCOUNT_CONFIG;
-  localparam logic [4:0] IdReferencePrice = TABLE_REFERENCE_PRICE;
+  localparam int EntryWidth = TABLE_ENTRY_WIDTH;
 
   localparam int CountWidth = TABLE_INDEX_WIDTH + 1;
   localparam logic [CountWidth-1:0] TemplateEntries = CountWidth'(NUM_TEMPLATES);
@@ -69,9 +57,21 @@ module ptg_table_access
   localparam logic [CountWidth-1:0] CancelEntries = CountWidth'(NUM_LAYOUTS);
   localparam logic [CountWidth-1:0] InstrumentEntries = CountWidth'(NUM_INSTRUMENTS);
   localparam logic [CountWidth-1:0] AccountEntries = CountWidth'(NUM_ACCOUNTS);
+  localparam logic [CountWidth-1:0] PositionEntries = CountWidth'(POSITION_WAYS
+      * NUM_POSITION_BUCKETS);
+  localparam logic [CountWidth-1:0] OrderEntries = CountWidth'(NUM_ORDERS);
+  localparam logic [CountWidth-1:0] BookEntries = CountWidth'(2 * BOOK_WAYS * NUM_BOOK_BUCKETS);
+  localparam logic [CountWidth-1:0] ListEntries = CountWidth'(NUM_ORDERS + NUM_SESSIONS
+      + NUM_ACCOUNTS);
+  localparam logic [TABLE_INDEX_WIDTH-1:0] FirstHead = TABLE_INDEX_WIDTH'(NUM_ORDERS);
 
-  typedef logic [STAGING_WIDTH-1:0] staging_t;
-  typedef logic [EntryWidth-1:0] entry_bits_t;
+  typedef enum logic [2:0] {
+    OWNER_LOOKUP,
+    OWNER_EXPOSURE,
+    OWNER_POSITION,
+    OWNER_BOOK,
+    OWNER_LISTS
+  } owner_e;
 
   typedef enum logic [1:0] {
     ACCESS_IDLE,
@@ -80,201 +80,39 @@ module ptg_table_access
     ACCESS_FINISH
   } access_state_e;
 
-  // staging window to entry
-  // a write ignores the staging bits that are not fields of the entry, which lint reports as
-  // unused function inputs
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic template_t template_from_staging(input staging_t window);
-    template_t entry;
-    entry.valid           = window[0];
-    entry.kind            = window[3:1];
-    entry.layout          = window[5:4];
-    entry.type_offset     = window[11:6];
-    entry.type_width_m1   = window[13:12];
-    entry.type_big_endian = window[14];
-    entry.min_length      = window[23:16];
-    entry.max_length      = window[31:24];
-    entry.type_value      = window[63:32];
-    entry.price_scale     = window[95:64];
-    entry.side_buy        = window[103:96];
-    entry.side_sell       = window[111:104];
-    entry.side_short      = window[119:112];
-    for (int f = 0; f < NUM_FIELDS; f++) begin
-      entry.fields[f] = window[128+32*(f/2)+16*(f%2)+:FIELD_DESC_WIDTH];
-    end
-    return entry;
-  endfunction
-
-  function automatic session_config_t session_from_staging(input staging_t window);
-    session_config_t entry;
-    entry.enable         = window[0];
-    entry.layout         = window[2:1];
-    entry.gcra_interval  = window[63:32];
-    entry.gcra_tolerance = window[95:64];
-    return entry;
-  endfunction
-
-  function automatic cancel_image_t cancel_from_staging(input staging_t window);
-    cancel_image_t entry;
-    entry.image          = window[WINDOW_WIDTH-1:0];
-    entry.length         = window[519:512];
-    entry.template_index = window[523:520];
-    return entry;
-  endfunction
-
-  function automatic instrument_config_t instrument_from_staging(input staging_t window);
-    instrument_config_t entry;
-    entry.enable       = window[0];
-    entry.restricted   = window[1];
-    entry.collar_bps   = window[31:16];
-    entry.max_quantity = window[63:32];
-    return entry;
-  endfunction
-
-  function automatic account_config_t account_from_staging(input staging_t window);
-    account_config_t entry;
-    entry.enable                   = window[0];
-    entry.ratio_enable             = window[1];
-    entry.window_shift             = window[13:8];
-    entry.max_notional             = window[95:32];
-    entry.open_quantity_limit_buy  = window[127:96];
-    entry.open_quantity_limit_sell = window[159:128];
-    entry.open_notional_limit_buy  = window[223:160];
-    entry.open_notional_limit_sell = window[287:224];
-    entry.gcra_interval            = window[319:288];
-    entry.gcra_tolerance           = window[351:320];
-    entry.base_allowance           = window[367:352];
-    entry.fill_ratio               = window[383:368];
-    return entry;
-  endfunction
-
-  function automatic reference_price_t reference_from_staging(input staging_t window);
-    reference_price_t entry;
-    entry.valid = window[0];
-    entry.price = signed'(window[95:32]);
-    return entry;
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic entry_bits_t entry_from_staging(input logic [4:0] table_id,
-                                                     input staging_t window);
-    case (table_id)
-      IdOrderTemplate, IdReportTemplate: return EntryWidth'(template_from_staging(window));
-      IdSessionConfig: return EntryWidth'(session_from_staging(window));
-      IdCancelImage: return EntryWidth'(cancel_from_staging(window));
-      IdInstrumentConfig: return EntryWidth'(instrument_from_staging(window));
-      IdAccountConfig: return EntryWidth'(account_from_staging(window));
-      IdReferencePrice: return EntryWidth'(reference_from_staging(window));
-      default: return '0;
-    endcase
-  endfunction
-
-  // entry to staging window, zero beyond the fields
-  function automatic staging_t template_to_staging(input template_t entry);
-    staging_t window;
-    window          = '0;
-    window[0]       = entry.valid;
-    window[3:1]     = entry.kind;
-    window[5:4]     = entry.layout;
-    window[11:6]    = entry.type_offset;
-    window[13:12]   = entry.type_width_m1;
-    window[14]      = entry.type_big_endian;
-    window[23:16]   = entry.min_length;
-    window[31:24]   = entry.max_length;
-    window[63:32]   = entry.type_value;
-    window[95:64]   = entry.price_scale;
-    window[103:96]  = entry.side_buy;
-    window[111:104] = entry.side_sell;
-    window[119:112] = entry.side_short;
-    for (int f = 0; f < NUM_FIELDS; f++) begin
-      window[128+32*(f/2)+16*(f%2)+:FIELD_DESC_WIDTH] = entry.fields[f];
-    end
-    return window;
-  endfunction
-
-  function automatic staging_t session_to_staging(input session_config_t entry);
-    staging_t window;
-    window        = '0;
-    window[0]     = entry.enable;
-    window[2:1]   = entry.layout;
-    window[63:32] = entry.gcra_interval;
-    window[95:64] = entry.gcra_tolerance;
-    return window;
-  endfunction
-
-  function automatic staging_t cancel_to_staging(input cancel_image_t entry);
-    staging_t window;
-    window                   = '0;
-    window[WINDOW_WIDTH-1:0] = entry.image;
-    window[519:512]          = entry.length;
-    window[523:520]          = entry.template_index;
-    return window;
-  endfunction
-
-  function automatic staging_t instrument_to_staging(input instrument_config_t entry);
-    staging_t window;
-    window        = '0;
-    window[0]     = entry.enable;
-    window[1]     = entry.restricted;
-    window[31:16] = entry.collar_bps;
-    window[63:32] = entry.max_quantity;
-    return window;
-  endfunction
-
-  function automatic staging_t account_to_staging(input account_config_t entry);
-    staging_t window;
-    window          = '0;
-    window[0]       = entry.enable;
-    window[1]       = entry.ratio_enable;
-    window[13:8]    = entry.window_shift;
-    window[95:32]   = entry.max_notional;
-    window[127:96]  = entry.open_quantity_limit_buy;
-    window[159:128] = entry.open_quantity_limit_sell;
-    window[223:160] = entry.open_notional_limit_buy;
-    window[287:224] = entry.open_notional_limit_sell;
-    window[319:288] = entry.gcra_interval;
-    window[351:320] = entry.gcra_tolerance;
-    window[367:352] = entry.base_allowance;
-    window[383:368] = entry.fill_ratio;
-    return window;
-  endfunction
-
-  function automatic staging_t reference_to_staging(input reference_price_t entry);
-    staging_t window;
-    window        = '0;
-    window[0]     = entry.valid;
-    window[95:32] = unsigned'(entry.price);
-    return window;
-  endfunction
-
-  function automatic staging_t entry_to_staging(input logic [4:0] table_id,
-                                                input entry_bits_t bits);
-    case (table_id)
-      IdOrderTemplate, IdReportTemplate:
-      return template_to_staging(template_t'(bits[TEMPLATE_WIDTH-1:0]));
-      IdSessionConfig: return session_to_staging(session_config_t'(bits[SESSION_CONFIG_WIDTH-1:0]));
-      IdCancelImage: return cancel_to_staging(cancel_image_t'(bits[CANCEL_IMAGE_WIDTH-1:0]));
-      IdInstrumentConfig:
-      return instrument_to_staging(instrument_config_t'(bits[INSTRUMENT_CONFIG_WIDTH-1:0]));
-      IdAccountConfig: return account_to_staging(account_config_t'(bits[ACCOUNT_CONFIG_WIDTH-1:0]));
-      IdReferencePrice:
-      return reference_to_staging(reference_price_t'(bits[REFERENCE_PRICE_WIDTH-1:0]));
-      default: return '0;
-    endcase
-  endfunction
-
   // command checks
   logic [CountWidth-1:0] command_entries;
 
   always_comb begin
     case (command_table)
-      IdOrderTemplate, IdReportTemplate: command_entries = TemplateEntries;
-      IdSessionConfig: command_entries = SessionEntries;
-      IdCancelImage: command_entries = CancelEntries;
-      IdInstrumentConfig, IdReferencePrice: command_entries = InstrumentEntries;
-      IdAccountConfig: command_entries = AccountEntries;
+      ID_ORDER_TEMPLATE, ID_REPORT_TEMPLATE: command_entries = TemplateEntries;
+      ID_SESSION_CONFIG: command_entries = SessionEntries;
+      ID_CANCEL_IMAGE: command_entries = CancelEntries;
+      ID_INSTRUMENT_CONFIG, ID_REFERENCE_PRICE: command_entries = InstrumentEntries;
+      ID_ACCOUNT_CONFIG, ID_ACCOUNT_EXPOSURE: command_entries = AccountEntries;
+      ID_POSITION: command_entries = PositionEntries;
+      ID_ORDER_STORE: command_entries = OrderEntries;
+      ID_BOOK_INDEX: command_entries = BookEntries;
+      ID_SCOPE_LIST: command_entries = ListEntries;
       default: command_entries = '0;
+    endcase
+  end
+
+  // the book and the scope lists are read only
+  logic command_read_only;
+
+  assign command_read_only = command_table == ID_ORDER_STORE || command_table == ID_BOOK_INDEX
+      || command_table == ID_SCOPE_LIST;
+
+  owner_e command_owner;
+
+  always_comb begin
+    case (command_table)
+      ID_ACCOUNT_EXPOSURE: command_owner = OWNER_EXPOSURE;
+      ID_POSITION: command_owner = OWNER_POSITION;
+      ID_ORDER_STORE, ID_BOOK_INDEX: command_owner = OWNER_BOOK;
+      ID_SCOPE_LIST: command_owner = OWNER_LISTS;
+      default: command_owner = OWNER_LOOKUP;
     endcase
   end
 
@@ -282,13 +120,18 @@ module ptg_table_access
   access_state_e state;
 
   assign busy = state != ACCESS_IDLE;
-  assign command_error = busy || !init_done || CountWidth'(table_index_q) >= command_entries;
+  assign command_error = busy || !init_done || CountWidth'(table_index_q) >= command_entries
+      || (command_write && command_read_only);
 
   // access in flight
   logic access_write;
   logic access_active;
   logic [4:0] access_table;
   logic [TABLE_INDEX_WIDTH-1:0] access_index;
+  owner_e access_owner;
+  logic owner_ack;
+  entry_bits_t owner_read_data;
+  logic owner_parity_error;
   entry_bits_t write_entry;
   logic access_banked;
   logic access_flop;
@@ -300,8 +143,8 @@ module ptg_table_access
   logic flop_read;
   logic request_done;
 
-  assign access_banked = access_table <= IdAccountConfig;
-  assign access_flop = access_table <= IdCancelImage;
+  assign access_banked = access_table <= ID_ACCOUNT_CONFIG;
+  assign access_flop = access_table <= ID_CANCEL_IMAGE;
   assign held = access_write && access_banked && shadow_hold;
   assign execute = state == ACCESS_START && !held;
   assign inject_hit = inject_arm && inject_table == access_table;
@@ -309,7 +152,7 @@ module ptg_table_access
   assign target_bank = access_active && !access_write ? active_bank : !active_bank;
   assign flop_write = execute && access_flop && access_write;
   assign flop_read = execute && access_flop && !access_write;
-  assign request_done = state == ACCESS_REQUEST && lookup_table.ack;
+  assign request_done = state == ACCESS_REQUEST && owner_ack;
 
   // the write entry is taken from the staging window when the command is accepted, so later
   // staging writes cannot change an access that is waiting for the shadow hold or the owner
@@ -328,8 +171,9 @@ module ptg_table_access
       state         <= ACCESS_IDLE;
       access_write  <= 1'b0;
       access_active <= 1'b0;
-      access_table  <= IdOrderTemplate;
+      access_table  <= ID_ORDER_TEMPLATE;
       access_index  <= '0;
+      access_owner  <= OWNER_LOOKUP;
     end else begin
       case (state)
         ACCESS_IDLE: begin
@@ -339,6 +183,7 @@ module ptg_table_access
             access_active <= command_active;
             access_table  <= command_table;
             access_index  <= table_index_q;
+            access_owner  <= command_owner;
           end
         end
         ACCESS_START: begin
@@ -349,7 +194,7 @@ module ptg_table_access
           end
         end
         ACCESS_REQUEST: begin
-          if (lookup_table.ack) begin
+          if (owner_ack) begin
             state <= access_write ? ACCESS_IDLE : ACCESS_FINISH;
           end
         end
@@ -378,13 +223,81 @@ module ptg_table_access
     end
   end
 
-  assign lookup_table.request    = request_q;
-  assign lookup_table.write      = access_write;
-  assign lookup_table.inject     = request_inject;
-  assign lookup_table.bank       = request_bank;
-  assign lookup_table.table_id   = table_e'(access_table);
-  assign lookup_table.index      = access_index;
-  assign lookup_table.write_data = STAGING_WIDTH'(write_entry);
+  assign lookup_table.request      = request_q && access_owner == OWNER_LOOKUP;
+  assign lookup_table.write        = access_write;
+  assign lookup_table.inject       = request_inject;
+  assign lookup_table.bank         = request_bank;
+  assign lookup_table.table_id     = table_e'(access_table);
+  assign lookup_table.index        = access_index;
+  assign lookup_table.write_data   = STAGING_WIDTH'(write_entry);
+
+  assign exposure_table.request    = request_q && access_owner == OWNER_EXPOSURE;
+  assign exposure_table.write      = access_write;
+  assign exposure_table.inject     = request_inject;
+  assign exposure_table.bank       = 1'b0;
+  assign exposure_table.table_id   = table_e'(access_table);
+  assign exposure_table.index      = access_index;
+  assign exposure_table.write_data = STAGING_WIDTH'(write_entry);
+
+  assign position_table.request    = request_q && access_owner == OWNER_POSITION;
+  assign position_table.write      = access_write;
+  assign position_table.inject     = request_inject;
+  assign position_table.bank       = 1'b0;
+  assign position_table.table_id   = table_e'(access_table);
+  assign position_table.index      = access_index;
+  assign position_table.write_data = STAGING_WIDTH'(write_entry);
+
+  assign book_table.request        = request_q && access_owner == OWNER_BOOK;
+  assign book_table.write          = 1'b0;
+  assign book_table.inject         = 1'b0;
+  assign book_table.bank           = 1'b0;
+  assign book_table.table_id       = table_e'(access_table);
+  assign book_table.index          = access_index;
+  assign book_table.write_data     = '0;
+
+  assign lists_table.request       = request_q && access_owner == OWNER_LISTS;
+  assign lists_table.write         = 1'b0;
+  assign lists_table.inject        = 1'b0;
+  assign lists_table.bank          = 1'b0;
+  assign lists_table.table_id      = table_e'(access_table);
+  assign lists_table.index         = access_index;
+  assign lists_table.write_data    = '0;
+
+  // answer of the owner in use
+  always_comb begin
+    case (access_owner)
+      OWNER_EXPOSURE: begin
+        owner_ack          = exposure_table.ack;
+        owner_read_data    = exposure_table.read_data[EntryWidth-1:0];
+        owner_parity_error = exposure_table.parity_error;
+      end
+      OWNER_POSITION: begin
+        owner_ack          = position_table.ack;
+        owner_read_data    = position_table.read_data[EntryWidth-1:0];
+        owner_parity_error = position_table.parity_error;
+      end
+      OWNER_BOOK: begin
+        owner_ack          = book_table.ack;
+        owner_read_data    = book_table.read_data[EntryWidth-1:0];
+        owner_parity_error = book_table.parity_error;
+      end
+      OWNER_LISTS: begin
+        owner_ack          = lists_table.ack;
+        owner_read_data    = lists_table.read_data[EntryWidth-1:0];
+        owner_parity_error = lists_table.parity_error;
+      end
+      OWNER_LOOKUP: begin
+        owner_ack          = lookup_table.ack;
+        owner_read_data    = lookup_table.read_data[EntryWidth-1:0];
+        owner_parity_error = lookup_table.parity_error;
+      end
+      default: begin
+        owner_ack          = 1'b0;
+        owner_read_data    = '0;
+        owner_parity_error = 1'b0;
+      end
+    endcase
+  end
 
   // flop tables
   logic [TEMPLATE_INDEX_WIDTH-1:0] template_slot;
@@ -418,7 +331,7 @@ module ptg_table_access
           order_template_parity[bank][i] <= 1'b0;
         end
       end
-    end else if (flop_write && access_table == IdOrderTemplate) begin
+    end else if (flop_write && access_table == ID_ORDER_TEMPLATE) begin
       order_template_entry[target_bank][template_slot] <=
           template_t'(write_entry[TEMPLATE_WIDTH-1:0]);
       order_template_parity[target_bank][template_slot] <= stored_parity;
@@ -433,7 +346,7 @@ module ptg_table_access
           report_template_parity[bank][i] <= 1'b0;
         end
       end
-    end else if (flop_write && access_table == IdReportTemplate) begin
+    end else if (flop_write && access_table == ID_REPORT_TEMPLATE) begin
       report_template_entry[target_bank][template_slot] <=
           template_t'(write_entry[TEMPLATE_WIDTH-1:0]);
       report_template_parity[target_bank][template_slot] <= stored_parity;
@@ -448,7 +361,7 @@ module ptg_table_access
           session_parity[bank][i] <= 1'b0;
         end
       end
-    end else if (flop_write && access_table == IdSessionConfig) begin
+    end else if (flop_write && access_table == ID_SESSION_CONFIG) begin
       session_entry[target_bank][session_slot] <=
           session_config_t'(write_entry[SESSION_CONFIG_WIDTH-1:0]);
       session_parity[target_bank][session_slot] <= stored_parity;
@@ -463,7 +376,7 @@ module ptg_table_access
           cancel_parity[bank][i] <= 1'b0;
         end
       end
-    end else if (flop_write && access_table == IdCancelImage) begin
+    end else if (flop_write && access_table == ID_CANCEL_IMAGE) begin
       cancel_entry[target_bank][layout_slot] <=
           cancel_image_t'(write_entry[CANCEL_IMAGE_WIDTH-1:0]);
       cancel_parity[target_bank][layout_slot] <= stored_parity;
@@ -493,19 +406,19 @@ module ptg_table_access
     flop_bits   = '0;
     flop_parity = 1'b0;
     case (access_table)
-      IdOrderTemplate: begin
+      ID_ORDER_TEMPLATE: begin
         flop_bits   = EntryWidth'(order_template_entry[target_bank][template_slot]);
         flop_parity = order_template_parity[target_bank][template_slot];
       end
-      IdReportTemplate: begin
+      ID_REPORT_TEMPLATE: begin
         flop_bits   = EntryWidth'(report_template_entry[target_bank][template_slot]);
         flop_parity = report_template_parity[target_bank][template_slot];
       end
-      IdSessionConfig: begin
+      ID_SESSION_CONFIG: begin
         flop_bits   = EntryWidth'(session_entry[target_bank][session_slot]);
         flop_parity = session_parity[target_bank][session_slot];
       end
-      IdCancelImage: begin
+      ID_CANCEL_IMAGE: begin
         flop_bits   = EntryWidth'(cancel_entry[target_bank][layout_slot]);
         flop_parity = cancel_parity[target_bank][layout_slot];
       end
@@ -528,10 +441,10 @@ module ptg_table_access
 
   always_ff @(posedge clk) begin
     if (read_done) begin
-      read_entry       <= flop_read ? flop_bits : lookup_table.read_data[EntryWidth-1:0];
+      read_entry       <= flop_read ? flop_bits : owner_read_data;
       read_flop        <= flop_read;
       read_parity      <= flop_parity;
-      read_owner_error <= lookup_table.parity_error;
+      read_owner_error <= owner_parity_error;
     end
   end
 
@@ -546,7 +459,7 @@ module ptg_table_access
       staging_q      <= '0;
       table_parity_q <= 1'b0;
     end else if (read_finish) begin
-      staging_q      <= entry_to_staging(access_table, read_entry);
+      staging_q      <= entry_to_staging(access_table, access_index >= FirstHead, read_entry);
       table_parity_q <= read_error;
     end else if (data_write) begin
       staging_q[{data_word, 5'd0}+:32] <= write_value;

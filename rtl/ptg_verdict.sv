@@ -5,7 +5,12 @@ module ptg_verdict
     input logic rst_n,
 
     ptg_check_if.sink     check,
-    ptg_verdict_if.source verdict
+    ptg_parity_if.sink    check_parity,
+    ptg_result_if.merge   book_result,
+    ptg_result_if.merge   exposure_result,
+    ptg_result_if.merge   position_result,
+    ptg_verdict_if.source verdict,
+    ptg_parity_if.source  order_parity
 );
 
   localparam int FRAMING_BIT = int'(REASON_FRAMING);
@@ -42,7 +47,6 @@ module ptg_verdict
   reason_vector_t merge_fail;
   message_info_t  merge_info;
   message_info_t  check_info;
-  message_info_t  verdict_info;
   message_info_t  reported_info;
 
   assign check_info = '{
@@ -90,7 +94,10 @@ module ptg_verdict
     end
   end
 
-  // c26 to c27, where the state units' c1 fail bits will join the encode
+  // c26 to c27
+  reason_vector_t stateless_fail;
+  message_info_t  verdict_info;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       verdict.valid <= 1'b0;
@@ -101,12 +108,22 @@ module ptg_verdict
 
   always_ff @(posedge clk) begin
     if (merge_valid) begin
-      verdict.reason <= lowest_reason(merge_fail);
-      verdict.release_message <= lowest_reason(merge_fail) == REASON_NONE;
-      verdict_info <= reported_info;
+      stateless_fail <= merge_fail;
+      verdict_info   <= reported_info;
     end
   end
 
+  // The state results are registered in the units at the end of C1, so the encode in c27 works
+  // from flops and the verdict keeps its cycle.
+  reason_vector_t verdict_fail;
+  reason_e        verdict_reason;
+
+  assign verdict_fail = stateless_fail | book_result.fail | exposure_result.fail
+      | position_result.fail;
+  assign verdict_reason = lowest_reason(verdict_fail);
+
+  assign verdict.reason = verdict_reason;
+  assign verdict.release_message = verdict_reason == REASON_NONE;
   assign verdict.session = verdict_info.session;
   assign verdict.timestamp = verdict_info.timestamp;
   assign verdict.matched = verdict_info.matched;
@@ -119,5 +136,69 @@ module ptg_verdict
   assign verdict.side = verdict_info.side;
   assign verdict.quantity = verdict_info.quantity;
   assign verdict.price = verdict_info.price;
+
+  // config parity event of the message, carried to c27
+  logic                           config_event_merge;
+  table_e                         config_table_merge;
+  logic   [TABLE_INDEX_WIDTH-1:0] config_index_merge;
+  logic                           config_event;
+  table_e                         config_table;
+  logic   [TABLE_INDEX_WIDTH-1:0] config_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      config_event_merge <= 1'b0;
+      config_event       <= 1'b0;
+    end else begin
+      config_event_merge <= check_parity.event_valid;
+      config_event       <= config_event_merge;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    config_table_merge <= check_parity.table_id;
+    config_index_merge <= check_parity.index;
+    config_table       <= config_table_merge;
+    config_index       <= config_index_merge;
+  end
+
+  // one event per message, lowest table first: config tables, exposure, position, book
+  logic                           state_event;
+  logic                           parity_event;
+  table_e                         parity_table;
+  logic   [TABLE_INDEX_WIDTH-1:0] parity_index;
+
+  assign state_event = book_result.parity_error || exposure_result.parity_error
+      || position_result.parity_error;
+  assign parity_event = verdict.valid && (config_event || state_event);
+
+  always_comb begin
+    if (config_event) begin
+      parity_table = config_table;
+      parity_index = config_index;
+    end else if (exposure_result.parity_error) begin
+      parity_table = exposure_result.parity_table;
+      parity_index = exposure_result.parity_index;
+    end else if (position_result.parity_error) begin
+      parity_table = position_result.parity_table;
+      parity_index = position_result.parity_index;
+    end else begin
+      parity_table = book_result.parity_table;
+      parity_index = book_result.parity_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_parity.event_valid <= 1'b0;
+    end else begin
+      order_parity.event_valid <= parity_event;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    order_parity.table_id <= parity_table;
+    order_parity.index    <= parity_index;
+  end
 
 endmodule

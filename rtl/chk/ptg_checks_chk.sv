@@ -1,17 +1,21 @@
 module ptg_checks_chk
   import ptg_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           key_valid,
-    input logic           config_valid,
-    input logic           price_valid,
-    input logic           frame_done,
-    input logic           notional_valid,
-    input logic           collar_valid,
-    input logic           check_valid,
-    input reason_vector_t fail,
-    input logic           parity_event
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  key_valid,
+    input logic                                  config_valid,
+    input logic                                  price_valid,
+    input logic                                  frame_done,
+    input logic                                  notional_valid,
+    input logic                                  collar_valid,
+    input logic                                  check_valid,
+    input logic                                  check_matched,
+    input logic           [                 2:0] check_kind,
+    input reason_vector_t                        fail,
+    input logic           [ACCOUNT_ID_WIDTH-1:0] kill_account,
+    input logic           [ACCOUNT_ID_WIDTH-1:0] record_account,
+    input logic                                  parity_event
 );
 
   localparam int ConfigDelay = C_CONFIG - C_KEYS;
@@ -60,7 +64,17 @@ module ptg_checks_chk
 
   fail_codes_stateless :
   assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> !fail[int'(REASON_NONE)]
-      && !fail[int'(REASON_KILLED)] && fail[REASON_VECTOR_WIDTH-1:int'(REASON_DUPLICATE)] == '0);
+      && fail[REASON_VECTOR_WIDTH-1:int'(REASON_DUPLICATE)] == '0);
+
+  // a kill applies to new orders and replaces only
+  killed_needs_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_valid && fail[int'(REASON_KILLED)] && !fail[int'(REASON_FRAMING)]
+      |-> check_matched && check_kind inside {3'(ORDER_NEW), 3'(ORDER_REPLACE)});
+
+  kill_account_from_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      key_valid |-> kill_account == record_account);
 
   parity_event_with_check :
   assert property (@(posedge clk) disable iff (!rst_n) parity_event |-> check_valid);
@@ -80,6 +94,10 @@ bind ptg_checks ptg_checks_chk u_ptg_checks_chk (
     .notional_valid(notional_valid),
     .collar_valid  (collar_valid),
     .check_valid   (check.valid),
+    .check_matched (check.matched),
+    .check_kind    (check.kind),
     .fail          (check.fail),
+    .kill_account  (kill.account),
+    .record_account(record.account),
     .parity_event  (parity.event_valid)
 );

@@ -20,12 +20,18 @@ module ptg_control_chk
     input logic   [TABLE_INDEX_WIDTH-1:0] request_index,
     input logic   [    STAGING_WIDTH-1:0] request_data,
     input logic                           ack,
+    input logic   [                  4:0] owner_requests,
     input logic                           log_valid,
     input logic                           parity_log_write,
     input logic                           inject_arm,
     input logic                           inject_taken,
     input logic                           parity_inject_write,
-    input logic                           irq
+    input logic                           irq,
+    input logic                           kill_changed,
+    input logic                           irq_kill,
+    input logic                           kill_write,
+    input logic                           write_valid,
+    input logic   [                 11:0] write_address
 );
 
   // banks
@@ -114,6 +120,12 @@ module ptg_control_chk
   ack_has_request :
   assert property (@(posedge clk) disable iff (!rst_n) ack |-> request);
 
+  // the request goes to exactly one owner
+  one_owner_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      owner_requests
+  ) && (owner_requests != '0) == request);
+
   // parity log and injection
   log_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,6 +137,14 @@ module ptg_control_chk
   ) |-> $past(
       inject_taken || parity_inject_write
   ));
+
+  // kill
+  kill_change_raises_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_changed |=> irq_kill);
+
+  kill_write_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_write |-> write_valid && write_address == 12'h200);
 
   irq_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !irq);
@@ -140,22 +160,34 @@ bind ptg_control ptg_control_chk u_ptg_control_chk (
     .banked_write       (u_table_access.execute && u_table_access.access_write
         && u_table_access.access_banked),
     .init_start(init_start_q),
-    .init_done(lookup_ctrl.init_done),
+    .init_done(init_done_all),
     .ports_ready(ports_ready_q),
     .command_valid(command_valid),
     .table_busy(table_busy),
-    .request(lookup_table.request),
+    .request(u_table_access.request_q),
     .request_write(lookup_table.write),
     .request_inject(lookup_table.inject),
     .request_bank(lookup_table.bank),
     .request_table(lookup_table.table_id),
     .request_index(lookup_table.index),
     .request_data(lookup_table.write_data),
-    .ack(lookup_table.ack),
+    .ack(u_table_access.owner_ack),
+    .owner_requests({
+      lookup_table.request,
+      exposure_table.request,
+      position_table.request,
+      book_table.request,
+      lists_table.request
+    }),
     .log_valid(log_valid),
     .parity_log_write(parity_log_write),
     .inject_arm(inject_arm_q),
     .inject_taken(inject_taken),
     .parity_inject_write(parity_inject_write),
-    .irq(irq)
+    .irq(irq),
+    .kill_changed(kill.changed),
+    .irq_kill(irq_kill),
+    .kill_write(kill.write),
+    .write_valid(write_valid),
+    .write_address(write_address)
 );

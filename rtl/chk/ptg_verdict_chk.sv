@@ -7,7 +7,19 @@ module ptg_verdict_chk
     input reason_vector_t check_fail,
     input logic           verdict_valid,
     input reason_e        verdict_reason,
-    input logic           verdict_release
+    input logic           verdict_release,
+    input logic           book_valid,
+    input source_e        book_source,
+    input reason_vector_t book_fail,
+    input logic           exposure_valid,
+    input source_e        exposure_source,
+    input reason_vector_t exposure_fail,
+    input logic           position_valid,
+    input source_e        position_source,
+    input reason_vector_t position_fail,
+    input logic           check_event,
+    input logic           state_event,
+    input logic           order_event
 );
 
   localparam int LATENCY = C_VERDICT - C_COMMIT;
@@ -25,7 +37,7 @@ module ptg_verdict_chk
     end
   end
 
-  assign verdict_fail = fail_history[LATENCY-1];
+  assign verdict_fail = fail_history[LATENCY-1] | book_fail | exposure_fail | position_fail;
 
   // fail vector
   check_known :
@@ -46,6 +58,31 @@ module ptg_verdict_chk
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> &reset_history && $past(
       check_valid, LATENCY
   ));
+
+  // every state unit has the order's result in c27
+  results_with_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid |-> book_valid && exposure_valid && position_valid
+          && book_source == SOURCE_ORDER && exposure_source == SOURCE_ORDER
+          && position_source == SOURCE_ORDER);
+
+  state_codes_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid |-> ((book_fail | exposure_fail | position_fail)
+          & ~((32'd1 << NUM_REASONS) - (32'd1 << int'(REASON_DUPLICATE))
+          | (32'd1 << int'(REASON_PARITY)))) == '0);
+
+  // one parity event per message, a cycle after its verdict
+  order_event_has_source :
+  assert property (@(posedge clk) disable iff (!rst_n) order_event |-> $past(
+      verdict_valid
+  ) && $past(
+      state_event || check_event
+  ));
+
+  order_event_follows_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && (state_event || check_event) |=> order_event);
 
   verdict_low_after_reset :
   assert property (@(posedge clk) !rst_n |=> !verdict_valid);
@@ -76,5 +113,17 @@ bind ptg_verdict ptg_verdict_chk u_ptg_verdict_chk (
     .check_fail     (check.fail),
     .verdict_valid  (verdict.valid),
     .verdict_reason (verdict.reason),
-    .verdict_release(verdict.release_message)
+    .verdict_release(verdict.release_message),
+    .book_valid     (book_result.valid),
+    .book_source    (book_result.source),
+    .book_fail      (book_result.fail),
+    .exposure_valid (exposure_result.valid),
+    .exposure_source(exposure_result.source),
+    .exposure_fail  (exposure_result.fail),
+    .position_valid (position_result.valid),
+    .position_source(position_result.source),
+    .position_fail  (position_result.fail),
+    .check_event    (config_event),
+    .state_event    (state_event),
+    .order_event    (order_parity.event_valid)
 );

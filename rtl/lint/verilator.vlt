@@ -2,23 +2,25 @@
 
 // Waivers for verilator --lint-only -Wall. Every lint_off names its file and its reason.
 
-// Package constants also serve the testbench and the state units that are not built yet.
+// Package constants also serve the testbench and the units that are not built yet.
 lint_off -rule UNUSEDPARAM -file "*rtl/ptg_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/ptg_hash_pkg.sv"
 
-// Table sizes of the book and position units, which are not built yet.
-lint_off -rule UNUSEDPARAM -file "*rtl/ptg_gate.sv" -match "*NUM_BOOK_BUCKETS*"
-lint_off -rule UNUSEDPARAM -file "*rtl/ptg_gate.sv" -match "*NUM_POSITION_BUCKETS*"
-
-// Interface fields read only by the state units, which are not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_check_if.sv" -match "*notional*"
+// Account config fields of the throttles and the ratio window, which are not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_config_if.sv" -match "*account*"
+
+// The LENGTH and LOCATE present bits reach the checks through their own record fields, and no
+// unit of this build reads the session layout of the record.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_record_if.sv" -match "*present*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_record_if.sv" -match "*layout*"
+
+// No unit of this build reads the side of a verdict.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*side*"
 
-// Staging bits above the widest SRAM entry of the lookup, which the state tables will use.
+// The staging window is wider than every entry: no owner fills the read bits above the widest
+// entry, and the write bits above the widest writable entry reach only the control checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_table_if.sv" -match "*read_data*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_table_if.sv" -match "*write_data*"
 
 // Verdict fields of the audit record, which the build without the audit stream leaves unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*account*"
@@ -26,10 +28,37 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*instrumen
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*quantity*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*price*"
 
-// The staging window and the table index are sized for every table, and the lookup's own tables
-// use only their low bits.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_table_if.sv" -match "*write_data*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_table_if.sv" -match "*index*"
+// KILL_CONTROL bits 15 to 3 hold MASS_CANCEL and reserved bits, which the kill unit ignores until
+// the mass-cancel walker exists.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_kill_host_if.sv" -match "*write_data*"
 
-// The checks keep their own stage timing, so only the bound checker reads this strobe.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_config_if.sv" -match "*'valid'*"
+// Exposure and position take the account, instrument and side of an operation from their own
+// keys and prefetch, so only the book's checker reads these fields of the book result.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_book_if.sv" -match "*'source'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_book_if.sv" -match "*'kind'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_book_if.sv" -match "*'account'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_book_if.sv" -match "*'instrument'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_book_if.sv" -match "*'side'*"
+
+// A result is valid, and for the operation of the commit schedule, in every C0 + 2 by
+// construction, so only the bound checkers read these strobes (the build without checkers reports
+// them).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_result_if.sv" -match "*'valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_result_if.sv" -match "*'source'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_book_if.sv" -match "*'valid'*"
+
+// The book passes whole lookup contexts, entries and candidates between its modules and
+// functions, and each reader takes only the fields that its own operation kinds need.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ptg_book_commit.sv" -match "*'order'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ptg_book_commit.sv" -match "*'report'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ptg_book_commit.sv" -match "*'held'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ptg_book_pkg.sv" -match "*'candidate'*"
+
+// The sticky flag of the scope lists that marks them untrusted after a parity event is read by
+// their checker now and by the mass-cancel walker once it exists.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ptg_scope_lists.sv" -match "*'untrusted'*"
+
+// Each lookup serves orders or reports and leaves open the outputs the other kind needs, and the
+// fill multipliers carry no tag and need no saturation flag.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/ptg_book.sv"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/ptg_book_report.sv"

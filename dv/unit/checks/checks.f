@@ -3,6 +3,7 @@ rtl/ptg_pkg.sv
 rtl/if/ptg_record_if.sv
 rtl/if/ptg_config_if.sv
 rtl/if/ptg_frame_if.sv
+rtl/if/ptg_kill_if.sv
 rtl/if/ptg_parity_if.sv
 rtl/if/ptg_check_if.sv
 rtl/ptg_mul_sat.sv

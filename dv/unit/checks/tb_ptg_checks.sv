@@ -25,6 +25,7 @@ module tb_ptg_checks;
   ptg_record_if record ();
   ptg_config_if config_bus ();
   ptg_frame_if frame ();
+  ptg_kill_if kill ();
   ptg_parity_if parity ();
   ptg_check_if check ();
 
@@ -34,9 +35,18 @@ module tb_ptg_checks;
       .record   (record),
       .config_in(config_bus),
       .frame    (frame),
+      .kill     (kill),
       .parity   (parity),
       .check    (check)
   );
+
+  // The bench plays the kill unit: the account kill answers the account the checks ask for, and
+  // only the account of the message in its key cycle has a defined bit.
+  logic [ACCOUNT_ID_WIDTH-1:0] kill_target;
+  logic kill_target_bit;
+  logic kill_noise_bit;
+
+  assign kill.account_kill = kill.account == kill_target ? kill_target_bit : kill_noise_bit;
 
   initial clk = 1'b0;
   always #1.28 clk = ~clk;
@@ -79,6 +89,9 @@ module tb_ptg_checks;
     logic                          reference_parity_error;
     logic [7:0]                    byte_count;
     logic                          fault;
+    logic                          global_kill;
+    logic [NUM_SESSIONS-1:0]       session_kill;
+    logic                          account_kill;
   } message_t;
 
   typedef struct {
@@ -132,6 +145,10 @@ module tb_ptg_checks;
     BinUnmatched,
     BinFault,
     BinBackToBack,
+    BinKilledGlobal,
+    BinKilledSession,
+    BinKilledAccount,
+    BinKillAccountIgnored,
     BinCount
   } bin_e;
 
@@ -234,6 +251,8 @@ module tb_ptg_checks;
         (!message.reference.valid || model_collar_exceeded(price, message.reference.price,
                                                            message.instrument_config.collar_bps));
     result.fail[15] = order && message.side_valid && message.side == SIDE_SHORT && !message.locate;
+    result.fail[6] = order && (message.global_kill || message.session_kill[message.session]
+        || (message.present[0] && message.account_in_range && message.account_kill));
 
     result.session = message.session;
     result.timestamp = message.timestamp;
@@ -320,6 +339,9 @@ module tb_ptg_checks;
     message.reference.price = 64'sd0;
     message.reference_parity_error = 1'b0;
     message.fault = 1'b0;
+    message.global_kill = 1'b0;
+    message.session_kill = '0;
+    message.account_kill = 1'b0;
     return message;
   endfunction
 
@@ -494,6 +516,12 @@ module tb_ptg_checks;
     message.reference.price = random_reference(message.price);
     message.reference_parity_error = chance(3);
 
+    // kill state, with the other sessions' bits as noise
+    message.global_kill = chance(2);
+    message.session_kill = {$urandom, $urandom};
+    message.session_kill[message.session] = chance(3);
+    message.account_kill = chance(4);
+
     if (chance(25)) collar_boundary(message);
     pick = $urandom_range(9, 0);
     case (pick)
@@ -626,6 +654,16 @@ module tb_ptg_checks;
     if (message.matched && message.kind == 3'd1) bin_hits[BinCancel]++;
     if (!message.matched) bin_hits[BinUnmatched]++;
     if (message.fault) bin_hits[BinFault]++;
+    if (result.fail[6]) begin
+      if (message.global_kill) bin_hits[BinKilledGlobal]++;
+      if (message.session_kill[message.session]) bin_hits[BinKilledSession]++;
+      if (message.present[0] && message.account_in_range && message.account_kill) begin
+        bin_hits[BinKilledAccount]++;
+      end
+    end
+    if (message.matched && message.account_kill && !result.fail[6]) begin
+      bin_hits[BinKillAccountIgnored]++;
+    end
     for (int reason = 1; reason < NUM_REASONS; reason++) begin
       if (result.fail[reason]) reason_hits[reason]++;
     end
@@ -746,6 +784,12 @@ module tb_ptg_checks;
     frame.byte_count = 8'($urandom);
     frame.fault = 1'($urandom);
 
+    kill.global_kill = 1'($urandom);
+    kill.session_kill = {$urandom, $urandom};
+    kill_target = 16'($urandom);
+    kill_target_bit = 1'($urandom);
+    kill_noise_bit = 1'($urandom);
+
     if (message_at_key.exists(now)) begin
       message = messages[message_at_key[now]];
       record.key_valid = 1'b1;
@@ -775,6 +819,10 @@ module tb_ptg_checks;
       record.quantity = message.quantity;
       record.quantity_valid = message.quantity_valid;
       record.locate = message.locate;
+      kill.global_kill = message.global_kill;
+      kill.session_kill = message.session_kill;
+      kill_target = message.account;
+      kill_target_bit = message.account_kill;
     end
 
     if (message_at_config.exists(now)) begin
@@ -962,7 +1010,6 @@ module tb_ptg_checks;
     end
 
     for (int reason = 1; reason <= int'(REASON_SHORT_LOCATE); reason++) begin
-      if (reason == int'(REASON_KILLED)) continue;
       if (reason_first[reason] == 0) begin
         failed++;
         $display("FAIL reason %s never decided a message", reason_e'(reason));

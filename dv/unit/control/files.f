@@ -1,4 +1,5 @@
 rtl/ptg_pkg.sv
+rtl/ptg_table_layout_pkg.sv
 rtl/if/ptg_status_if.sv
 rtl/if/ptg_template_if.sv
 rtl/if/ptg_session_if.sv
@@ -7,9 +8,14 @@ rtl/if/ptg_table_if.sv
 rtl/if/ptg_parity_if.sv
 rtl/if/ptg_verdict_if.sv
 rtl/if/ptg_record_if.sv
+rtl/if/ptg_report_event_if.sv
+rtl/if/ptg_kill_host_if.sv
+rtl/if/ptg_kill_if.sv
 rtl/ptg_axil.sv
 rtl/ptg_table_access.sv
 rtl/ptg_control.sv
+rtl/ptg_kill.sv
 rtl/chk/ptg_axil_chk.sv
 rtl/chk/ptg_control_chk.sv
+rtl/chk/ptg_kill_chk.sv
 dv/unit/control/tb_ptg_control.sv

@@ -4,7 +4,10 @@ module tb_ptg_control;
   localparam int Accounts = 16;
   localparam int Instruments = 32;
   localparam int Orders = 64;
-  localparam int InitCycles = 150;
+  localparam int PositionBuckets = 4;
+  localparam int BookBuckets = 8;
+  localparam int Owners = 5;
+  localparam int InitCycles[Owners] = '{150, 170, 130, 190, 160};
   localparam int OwnerDelayMax = 12;
   localparam int PollLimit = 200;
   localparam int FailPrintLimit = 30;
@@ -34,6 +37,11 @@ module tb_ptg_control;
   localparam logic [11:0] RegReportsUnknown = 12'h188;
   localparam logic [11:0] RegReportsByKind0 = 12'h1A0;
   localparam logic [11:0] RegKillControl = 12'h200;
+  localparam logic [11:0] RegKillStatus = 12'h204;
+  localparam logic [11:0] RegSessionKillLow = 12'h208;
+  localparam logic [11:0] RegSessionKillHigh = 12'h20C;
+  localparam logic [11:0] RegAccountKillIndex = 12'h210;
+  localparam logic [11:0] RegAccountKillState = 12'h214;
 
   localparam logic [31:0] ExpectedId = 32'h5054_4731;
   localparam logic [31:0] ExpectedVersion = 32'h0001_0000;
@@ -80,18 +88,34 @@ module tb_ptg_control;
   ptg_session_if order_session ();
   ptg_session_if report_session ();
   ptg_ctrl_if lookup_ctrl ();
+  ptg_ctrl_if book_ctrl ();
+  ptg_ctrl_if exposure_ctrl ();
+  ptg_ctrl_if position_ctrl ();
+  ptg_ctrl_if lists_ctrl ();
   ptg_table_if lookup_table ();
+  ptg_table_if exposure_table ();
+  ptg_table_if position_table ();
+  ptg_table_if book_table ();
+  ptg_table_if lists_table ();
   ptg_parity_if order_parity ();
+  ptg_parity_if report_parity ();
+  ptg_parity_if list_parity ();
+  ptg_parity_if free_parity ();
+  ptg_report_event_if report_event ();
+  ptg_kill_host_if kill_host ();
+  ptg_kill_if kill_pipeline ();
   ptg_verdict_if verdict ();
   ptg_record_if report_record ();
 
   ptg_control #(
-      .MASS_CANCEL_EN (1'b1),
-      .AUDIT_EN       (1'b0),
-      .RATIO_EN       (1'b1),
-      .NUM_ACCOUNTS   (Accounts),
-      .NUM_INSTRUMENTS(Instruments),
-      .NUM_ORDERS     (Orders)
+      .MASS_CANCEL_EN      (1'b1),
+      .AUDIT_EN            (1'b0),
+      .RATIO_EN            (1'b1),
+      .NUM_ACCOUNTS        (Accounts),
+      .NUM_INSTRUMENTS     (Instruments),
+      .NUM_ORDERS          (Orders),
+      .NUM_POSITION_BUCKETS(PositionBuckets),
+      .NUM_BOOK_BUCKETS    (BookBuckets)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -121,10 +145,33 @@ module tb_ptg_control;
       .order_session   (order_session),
       .report_session  (report_session),
       .lookup_ctrl     (lookup_ctrl),
+      .book_ctrl       (book_ctrl),
+      .exposure_ctrl   (exposure_ctrl),
+      .position_ctrl   (position_ctrl),
+      .lists_ctrl      (lists_ctrl),
       .lookup_table    (lookup_table),
+      .exposure_table  (exposure_table),
+      .position_table  (position_table),
+      .book_table      (book_table),
+      .lists_table     (lists_table),
       .order_parity    (order_parity),
+      .report_parity   (report_parity),
+      .list_parity     (list_parity),
+      .free_parity     (free_parity),
+      .report_event    (report_event),
+      .kill            (kill_host),
       .verdict         (verdict),
       .report_record   (report_record)
+  );
+
+  // the kill unit behind the kill registers
+  ptg_kill #(
+      .NUM_ACCOUNTS(Accounts)
+  ) u_kill (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipeline(kill_pipeline),
+      .host    (kill_host)
   );
 
   initial clk = 1'b0;
@@ -333,25 +380,38 @@ module tb_ptg_control;
       end
     end
 
-  // stand-in owner of tables 4, 5 and 6
+  // stand-in owners: lookup (tables 4 to 6), exposure (7), position (8), book (9 and 12) and
+  // scope lists (13)
   typedef struct {
     logic                     parity;
     logic [STAGING_WIDTH-1:0] data;
   } stored_t;
 
+  typedef struct {
+    logic                         request;
+    logic                         write;
+    logic                         inject;
+    logic                         bank;
+    table_e                       table_id;
+    logic [TABLE_INDEX_WIDTH-1:0] index;
+    logic [STAGING_WIDTH-1:0]     write_data;
+  } port_request_t;
+
   stored_t owner_ram[bit [31:0]];
   int unsigned owner_requests;
   int unsigned owner_injects;
+  int unsigned owner_port_requests[Owners];
   logic owner_last_write;
   logic owner_last_inject;
   logic owner_last_bank;
   table_e owner_last_table;
   logic [TABLE_INDEX_WIDTH-1:0] owner_last_index;
   logic [STAGING_WIDTH-1:0] owner_last_data;
+  int owner_last_port;
   int unsigned owner_delay_max;
   int unsigned owner_delay_min;
   int owner_count;
-  int init_count;
+  int init_count[Owners];
   int unsigned init_pulses;
 
   typedef enum int {
@@ -362,60 +422,203 @@ module tb_ptg_control;
 
   owner_state_e owner_state;
 
+  function automatic logic table_banked(input int table_id);
+    return table_id == int'(TABLE_INSTRUMENT_CONFIG) || table_id == int'(TABLE_ACCOUNT_CONFIG);
+  endfunction
+
   function automatic bit [31:0] owner_key(input table_e table_id, input logic bank,
                                           input logic [TABLE_INDEX_WIDTH-1:0] index);
-    logic banked;
-    banked = table_id != TABLE_REFERENCE_PRICE;
-    return {3'd0, table_id, 3'd0, banked && bank, index};
+    return {3'd0, table_id, 3'd0, table_banked(int'(table_id)) && bank, index};
+  endfunction
+
+  function automatic int owner_of(input int table_id);
+    case (table_id)
+      7: return 1;
+      8: return 2;
+      9, 12: return 3;
+      13: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic port_request_t port_sample(input int port);
+    port_request_t sample;
+    case (port)
+      0:
+      sample = '{
+          lookup_table.request,
+          lookup_table.write,
+          lookup_table.inject,
+          lookup_table.bank,
+          lookup_table.table_id,
+          lookup_table.index,
+          lookup_table.write_data
+      };
+      1:
+      sample = '{
+          exposure_table.request,
+          exposure_table.write,
+          exposure_table.inject,
+          exposure_table.bank,
+          exposure_table.table_id,
+          exposure_table.index,
+          exposure_table.write_data
+      };
+      2:
+      sample = '{
+          position_table.request,
+          position_table.write,
+          position_table.inject,
+          position_table.bank,
+          position_table.table_id,
+          position_table.index,
+          position_table.write_data
+      };
+      3:
+      sample = '{
+          book_table.request,
+          book_table.write,
+          book_table.inject,
+          book_table.bank,
+          book_table.table_id,
+          book_table.index,
+          book_table.write_data
+      };
+      default:
+      sample = '{
+          lists_table.request,
+          lists_table.write,
+          lists_table.inject,
+          lists_table.bank,
+          lists_table.table_id,
+          lists_table.index,
+          lists_table.write_data
+      };
+    endcase
+    return sample;
+  endfunction
+
+  task automatic port_answer(input int port, input logic ack, input logic [STAGING_WIDTH-1:0] data,
+                             input logic parity_error);
+    case (port)
+      0: begin
+        lookup_table.ack <= ack;
+        if (ack) lookup_table.read_data <= data;
+        if (ack) lookup_table.parity_error <= parity_error;
+      end
+      1: begin
+        exposure_table.ack <= ack;
+        if (ack) exposure_table.read_data <= data;
+        if (ack) exposure_table.parity_error <= parity_error;
+      end
+      2: begin
+        position_table.ack <= ack;
+        if (ack) position_table.read_data <= data;
+        if (ack) position_table.parity_error <= parity_error;
+      end
+      3: begin
+        book_table.ack <= ack;
+        if (ack) book_table.read_data <= data;
+        if (ack) book_table.parity_error <= parity_error;
+      end
+      default: begin
+        lists_table.ack <= ack;
+        if (ack) lists_table.read_data <= data;
+        if (ack) lists_table.parity_error <= parity_error;
+      end
+    endcase
+  endtask
+
+  task automatic set_init_done(input int port, input logic done);
+    case (port)
+      0: lookup_ctrl.init_done <= done;
+      1: exposure_ctrl.init_done <= done;
+      2: position_ctrl.init_done <= done;
+      3: book_ctrl.init_done <= done;
+      default: lists_ctrl.init_done <= done;
+    endcase
+  endtask
+
+  function automatic logic all_init_done();
+    return lookup_ctrl.init_done && exposure_ctrl.init_done && position_ctrl.init_done
+        && book_ctrl.init_done && lists_ctrl.init_done;
   endfunction
 
   initial
     forever begin
       @(posedge clk);
       if (!rst_n) begin
-        lookup_table.ack          <= 1'b0;
-        lookup_table.read_data    <= '0;
-        lookup_table.parity_error <= 1'b0;
-        lookup_ctrl.init_done     <= 1'b0;
+        for (int port = 0; port < Owners; port++) begin
+          port_answer(port, 1'b0, '0, 1'b0);
+          set_init_done(port, 1'b0);
+          init_count[port] = -1;
+        end
         owner_state = OWNER_IDLE;
-        init_count  = -1;
         owner_ram.delete();
       end else begin
-        // init sweep
-        if (lookup_ctrl.init_start) begin
-          init_pulses++;
-          init_count = InitCycles;
-        end else if (init_count > 0) begin
-          init_count--;
-        end else if (init_count == 0) begin
-          lookup_ctrl.init_done <= 1'b1;
+        port_request_t sample;
+        int active;
+        int requests;
+
+        // init sweeps, started together and finishing at different times
+        for (int port = 0; port < Owners; port++) begin
+          if (lookup_ctrl.init_start !== book_ctrl.init_start
+              || lookup_ctrl.init_start !== exposure_ctrl.init_start
+              || lookup_ctrl.init_start !== position_ctrl.init_start
+              || lookup_ctrl.init_start !== lists_ctrl.init_start) begin
+            check(1'b0, "init_start differs between owners");
+          end
+          if (lookup_ctrl.init_start) begin
+            if (port == 0) init_pulses++;
+            init_count[port] = InitCycles[port];
+          end else if (init_count[port] > 0) begin
+            init_count[port]--;
+          end else if (init_count[port] == 0) begin
+            set_init_done(port, 1'b1);
+          end
         end
 
-        lookup_table.ack <= 1'b0;
+        for (int port = 0; port < Owners; port++) port_answer(port, 1'b0, '0, 1'b0);
+        requests = 0;
+        active   = 0;
+        for (int port = 0; port < Owners; port++) begin
+          sample = port_sample(port);
+          if (sample.request) begin
+            requests++;
+            active = port;
+          end
+        end
+        if (requests > 1) check(1'b0, $sformatf("%0d owners requested at once", requests));
+        sample = port_sample(active);
         case (owner_state)
           OWNER_IDLE: begin
-            if (lookup_table.request) begin
+            if (requests != 0) begin
               owner_requests++;
-              owner_last_write = lookup_table.write;
-              owner_last_inject = lookup_table.inject;
-              owner_last_bank = lookup_table.bank;
-              owner_last_table = lookup_table.table_id;
-              owner_last_index = lookup_table.index;
-              owner_last_data = lookup_table.write_data;
+              owner_port_requests[active]++;
+              owner_last_port = active;
+              owner_last_write = sample.write;
+              owner_last_inject = sample.inject;
+              owner_last_bank = sample.bank;
+              owner_last_table = sample.table_id;
+              owner_last_index = sample.index;
+              owner_last_data = sample.write_data;
               owner_count = int'($urandom_range(owner_delay_max, owner_delay_min));
               owner_state = OWNER_WAIT;
-              check(
-                  lookup_table.table_id inside {TABLE_INSTRUMENT_CONFIG, TABLE_ACCOUNT_CONFIG,
-                                                TABLE_REFERENCE_PRICE},
-                  $sformatf("owner request for table %0d", lookup_table.table_id));
+              check(owner_of(int'(sample.table_id)
+                    ) == active && (active == 0) ==
+                        (sample.table_id inside {TABLE_INSTRUMENT_CONFIG, TABLE_ACCOUNT_CONFIG,
+                                                 TABLE_REFERENCE_PRICE}),
+                    $sformatf("owner %0d requested for table %0d", active, sample.table_id));
+              check(!sample.write || active <= 2, $sformatf(
+                    "write request to the read-only owner %0d", active));
             end
           end
           OWNER_WAIT: begin
-            if (!lookup_table.request || lookup_table.write !== owner_last_write
-              || lookup_table.inject !== owner_last_inject || lookup_table.bank !== owner_last_bank
-              || lookup_table.table_id !== owner_last_table
-              || lookup_table.index !== owner_last_index
-              || lookup_table.write_data !== owner_last_data) begin
+            if (!sample.request || active != owner_last_port
+              || sample.write !== owner_last_write || sample.inject !== owner_last_inject
+              || sample.bank !== owner_last_bank || sample.table_id !== owner_last_table
+              || sample.index !== owner_last_index || sample.write_data !== owner_last_data)
+            begin
               check(1'b0, "owner request changed before ack");
             end
             if (owner_count == 0) begin
@@ -427,16 +630,15 @@ module tb_ptg_control;
                 entry.parity = (^owner_last_data) ^ owner_last_inject;
                 owner_ram[key] = entry;
                 if (owner_last_inject) owner_injects++;
+                port_answer(owner_last_port, 1'b1, STAGING_WIDTH'($urandom), 1'($urandom));
               end else begin
                 if (owner_ram.exists(key)) entry = owner_ram[key];
                 else begin
                   entry.data   = '0;
                   entry.parity = 1'b0;
                 end
-                lookup_table.read_data    <= entry.data;
-                lookup_table.parity_error <= entry.parity != ^entry.data;
+                port_answer(owner_last_port, 1'b1, entry.data, entry.parity != ^entry.data);
               end
-              lookup_table.ack <= 1'b1;
               owner_state = OWNER_ACK;
             end else begin
               owner_count--;
@@ -480,6 +682,16 @@ module tb_ptg_control;
         mask[0] = 32'h0000_0001;
         mask[1] = '1;
         mask[2] = '1;
+      end
+      7: begin
+        for (int w = 0; w < 8; w++) mask[w] = '1;
+        mask[1] = 32'h0000_FFFF;
+        mask[3] = 32'h0000_FFFF;
+      end
+      8: begin
+        mask[0] = 32'hFFFF_0001;
+        for (int w = 1; w < 5; w++) mask[w] = '1;
+        mask[5] = 32'h0000_FFFF;
       end
       default: ;
     endcase
@@ -564,13 +776,80 @@ module tb_ptg_control;
     return entry;
   endfunction
 
+  function automatic account_exposure_t expected_exposure(input words_t d);
+    account_exposure_t entry;
+    entry.open_quantity_buy  = {d[1][15:0], d[0]};
+    entry.open_quantity_sell = {d[3][15:0], d[2]};
+    entry.open_notional_buy  = {d[5], d[4]};
+    entry.open_notional_sell = {d[7], d[6]};
+    return entry;
+  endfunction
+
+  function automatic position_t expected_position(input words_t d);
+    position_t entry;
+    entry.valid              = d[0][0];
+    entry.account            = d[0][31:16];
+    entry.instrument         = d[1][15:0];
+    entry.live_count         = d[1][31:16];
+    entry.net_position       = {d[3], d[2]};
+    entry.open_sell_quantity = {d[5][15:0], d[4]};
+    return entry;
+  endfunction
+
   function automatic logic [STAGING_WIDTH-1:0] expected_owner_data(input int table_id,
                                                                    input words_t d);
     case (table_id)
       4: return STAGING_WIDTH'(expected_instrument(d));
       5: return STAGING_WIDTH'(expected_account(d));
+      7: return STAGING_WIDTH'(expected_exposure(d));
+      8: return STAGING_WIDTH'(expected_position(d));
       default: return STAGING_WIDTH'(expected_reference(d));
     endcase
+  endfunction
+
+  // staging words of the read-only state entries
+  function automatic words_t order_words(input order_entry_t entry);
+    words_t d;
+    foreach (d[w]) d[w] = '0;
+    d[0][0] = entry.live;
+    d[0][1] = entry.ended;
+    d[0][3:2] = entry.side;
+    d[0][4] = entry.pending_valid;
+    d[0][13:8] = entry.session;
+    d[0][31:16] = entry.account;
+    d[1][15:0] = entry.instrument;
+    {d[3], d[2]} = entry.clordid;
+    d[4] = entry.open_quantity;
+    {d[6], d[5]} = entry.price;
+    {d[8], d[7]} = entry.open_notional;
+    d[9] = entry.pending_quantity;
+    {d[11], d[10]} = entry.pending_price;
+    {d[13], d[12]} = entry.pending_notional;
+    return d;
+  endfunction
+
+  function automatic words_t way_words(input book_way_t entry);
+    words_t d;
+    foreach (d[w]) d[w] = '0;
+    d[0][0] = entry.valid;
+    d[0][13:8] = entry.session;
+    d[0][31:16] = entry.slot;
+    {d[2], d[1]} = entry.clordid;
+    return d;
+  endfunction
+
+  function automatic logic [31:0] link_word(input link_t entry);
+    return {15'd0, entry.valid, entry.slot};
+  endfunction
+
+  function automatic words_t links_words(input scope_links_t entry);
+    words_t d;
+    foreach (d[w]) d[w] = '0;
+    d[0] = link_word(entry.session_next);
+    d[1] = link_word(entry.session_prev);
+    d[2] = link_word(entry.account_next);
+    d[3] = link_word(entry.account_prev);
+    return d;
   endfunction
 
   function automatic int table_entries(input int table_id);
@@ -579,7 +858,11 @@ module tb_ptg_control;
       2: return NUM_SESSIONS;
       3: return NUM_LAYOUTS;
       4, 6: return Instruments;
-      5: return Accounts;
+      5, 7: return Accounts;
+      8: return 8 * PositionBuckets;
+      9: return Orders;
+      12: return 16 * BookBuckets;
+      13: return Orders + NUM_SESSIONS + Accounts;
       default: return 0;
     endcase
   endfunction
@@ -596,7 +879,7 @@ module tb_ptg_control;
 
   function automatic int model_key(input int table_id, input logic bank, input int index);
     logic model_bank;
-    model_bank = table_id == 6 ? 1'b0 : bank;
+    model_bank = table_id < 6 ? bank : 1'b0;
     return table_id * 32'h20_0000 + (model_bank ? 32'h10_0000 : 0) + index;
   endfunction
 
@@ -631,6 +914,7 @@ module tb_ptg_control;
   // expected counters
   int unsigned expected_verdicts[NUM_REASONS];
   int unsigned expected_reports_invalid;
+  int unsigned expected_reports_unknown;
   int unsigned expected_reports_by_kind[NUM_REPORT_KINDS];
   int unsigned expected_parity_count;
 
@@ -690,10 +974,15 @@ module tb_ptg_control;
           owner_last_write && owner_last_table == table_e'(table_id)
             && owner_last_index == TABLE_INDEX_WIDTH'(index) && owner_last_inject == inject,
           $sformatf("owner write request fields for table %0d index %0d", table_id, index));
-      if (table_id != 6) begin
+      if (table_banked(table_id)) begin
         check(owner_last_bank == shadow, $sformatf(
               "owner write of table %0d to bank %0d", table_id, owner_last_bank));
+      end else begin
+        check(owner_last_bank == 1'b0, $sformatf(
+              "owner write of unbanked table %0d to bank %0d", table_id, owner_last_bank));
       end
+      check(owner_last_port == owner_of(table_id), $sformatf(
+            "write of table %0d went to owner %0d", table_id, owner_last_port));
       check(owner_last_data == expected_owner_data(table_id, words), $sformatf(
             "owner write data of table %0d index %0d", table_id, index));
     end
@@ -712,7 +1001,11 @@ module tb_ptg_control;
     wait_idle();
     expected = model_words(table_id, target, index);
     bad = model_parity_bad(table_id, target, index);
-    if (table_id >= 4 && table_id != 6) begin
+    if (table_id >= 4) begin
+      check(owner_last_port == owner_of(table_id) && !owner_last_write, $sformatf(
+            "read of table %0d went to owner %0d", table_id, owner_last_port));
+    end
+    if (table_banked(table_id)) begin
       check(owner_last_bank == target && !owner_last_write, $sformatf(
             "owner read of table %0d from bank %0d, expected %0d", table_id, owner_last_bank, target
             ));
@@ -826,6 +1119,30 @@ module tb_ptg_control;
       end
     end
 
+  // report counter strobes of the sequencer, at most one a cycle: 1 unknown, 2 not applied for
+  // parity
+  int report_event_pending[$];
+
+  initial
+    forever begin
+      @(posedge clk);
+      if (report_event_pending.size() != 0) begin
+        int kind;
+        kind = report_event_pending.pop_front();
+        report_event.unknown <= kind == 1;
+        report_event.invalid <= kind == 2;
+      end else begin
+        report_event.unknown <= 1'b0;
+        report_event.invalid <= 1'b0;
+      end
+    end
+
+  task automatic queue_report_event(input int kind);
+    report_event_pending.push_back(kind);
+    if (kind == 1) expected_reports_unknown++;
+    else expected_reports_invalid++;
+  endtask
+
   task automatic drive_verdict(input int reason);
     verdict_pending.push_back(reason);
     expected_verdicts[reason]++;
@@ -889,7 +1206,9 @@ module tb_ptg_control;
             ));
     end
     read_expect(RegCancelsGenerated, 32'd0, Okay);
-    read_expect(RegReportsUnknown, 32'd0, Okay);
+    read_value(RegReportsUnknown, value);
+    check(value == expected_reports_unknown, $sformatf(
+          "%s: REPORTS_UNKNOWN = %0d, expected %0d", text, value, expected_reports_unknown));
     read_value(RegParityCount, value);
     check(value == expected_parity_count, $sformatf(
           "%s: PARITY_COUNT = %0d, expected %0d", text, value, expected_parity_count));
@@ -899,6 +1218,7 @@ module tb_ptg_control;
     foreach (expected_verdicts[r]) expected_verdicts[r] = 0;
     foreach (expected_reports_by_kind[k]) expected_reports_by_kind[k] = 0;
     expected_reports_invalid = 0;
+    expected_reports_unknown = 0;
     expected_parity_count = 0;
   endtask
 
@@ -946,9 +1266,14 @@ module tb_ptg_control;
     check(init_pulses == 1, $sformatf("init_start pulses %0d", init_pulses));
 
     while (!lookup_ctrl.init_done) @(posedge clk);
-    check(!status.ports_ready, "ports_ready in the cycle init_done rises");
+    check(!status.ports_ready, "ports_ready with one owner's init done");
+    while (!all_init_done()) begin
+      check(!status.ports_ready, "ports_ready before every owner's init is done");
+      @(posedge clk);
+    end
+    check(!status.ports_ready, "ports_ready in the cycle the last init_done rises");
     @(posedge clk);
-    check(status.ports_ready, "ports_ready one cycle after init_done");
+    check(status.ports_ready, "ports_ready one cycle after the last init_done");
     read_value(RegStatus, value);
     check(value[StatusInitDone], "STATUS.INIT_DONE after init");
     check(init_pulses == 1, $sformatf("init_start pulses %0d", init_pulses));
@@ -965,13 +1290,9 @@ module tb_ptg_control;
         12'h07C,
         12'h0D0,
         12'h0FC,
-        RegKillControl,
-        12'h204,
-        12'h208,
-        12'h20C,
-        12'h210,
-        12'h214,
         12'h218,
+        12'h21C,
+        12'h220,
         12'h400,
         12'hFFC
     };
@@ -989,7 +1310,11 @@ module tb_ptg_control;
         RegReportsUnknown,
         RegReportsByKind0,
         12'h1B8,
-        12'h1FC
+        12'h1FC,
+        RegKillStatus,
+        RegSessionKillLow,
+        RegSessionKillHigh,
+        RegAccountKillState
     };
     logic [31:0] value;
 
@@ -1007,6 +1332,14 @@ module tb_ptg_control;
     read_expect(RegControl, 32'd0, Okay);
     read_expect(RegCommit, 32'd0, Okay);
     read_expect(RegTableControl, 32'd0, Okay);
+    read_expect(RegKillControl, 32'd0, Okay);
+    read_expect(RegKillStatus, 32'd0, Okay);
+    read_expect(RegSessionKillLow, 32'd0, Okay);
+    read_expect(RegSessionKillHigh, 32'd0, Okay);
+    read_expect(RegAccountKillState, 32'd0, Okay);
+    write_ok(RegAccountKillIndex, 32'hFFFF_FFFF);
+    read_expect(RegAccountKillIndex, 32'h0000_FFFF, Okay);
+    write_ok(RegAccountKillIndex, 32'h0000_0000);
 
     // read-write registers keep their defined bits only
     write_ok(RegIrqMask, 32'hFFFF_FFFF);
@@ -1144,17 +1477,25 @@ module tb_ptg_control;
     logic [31:0] value;
     int entries;
     // absent and unknown tables
-    int absent[] = '{7, 8, 9, 10, 11, 12, 14, 15, 31};
+    int absent[] = '{10, 11, 14, 15, 31};
+    int read_only[] = '{9, 12, 13};
+    int tables[] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 12, 13};
     foreach (absent[i]) begin
       table_command(absent[i], 0, 1'b0, 1'b0, Slverr);
       table_command(absent[i], 0, 1'b1, 1'b0, Slverr);
+    end
+    foreach (read_only[i]) begin
+      table_command(read_only[i], 0, 1'b1, 1'b0, Slverr);
+      table_command(read_only[i], 0, 1'b1, 1'b1, Slverr);
     end
     read_value(RegStatus, value);
     check(!value[StatusTableBusy], "TABLE_BUSY after refused commands");
 
     // index range of every table
-    for (int table_id = 0; table_id < 7; table_id++) begin
-      entries = table_entries(table_id);
+    foreach (tables[i]) begin
+      int table_id;
+      table_id = tables[i];
+      entries  = table_entries(table_id);
       table_command(table_id, entries, 1'b0, 1'b0, Slverr);
       table_command(table_id, 'hFFFFF, 1'b0, 1'b0, Slverr);
       table_command(table_id, entries - 1, 1'b0, 1'b0, Okay);
@@ -1206,7 +1547,7 @@ module tb_ptg_control;
 
   task automatic test_owner_tables();
     for (int pass = 0; pass < 2; pass++) begin
-      for (int table_id = 4; table_id < 7; table_id++) begin
+      for (int table_id = 4; table_id < 9; table_id++) begin
         for (int i = 0; i < 12; i++) begin
           int index;
           index = i < 2 ? (i == 0 ? 0 : table_entries(table_id) - 1) :
@@ -1352,8 +1693,8 @@ module tb_ptg_control;
     read_expect(RegIrqStatus, 32'd0, Okay);
     check(!irq, "irq after events that were not logged");
 
-    // tables of the owner carry inject with the request
-    for (int table_id = 4; table_id < 7; table_id++) begin
+    // tables of the owners carry inject with the request
+    for (int table_id = 4; table_id < 9; table_id++) begin
       int index;
       index = $urandom_range(table_entries(table_id) - 1, 0);
       write_ok(RegParityLog, 32'hFFFF_FFFF);
@@ -1404,7 +1745,52 @@ module tb_ptg_control;
     check(value == expected_parity_count, $sformatf(
           "PARITY_COUNT %0d after report events, expected %0d", value, expected_parity_count));
 
-    // an order event, a report event and a host read event in one cycle
+    // report state, list maintenance and free-list events, alone and together
+    write_ok(RegParityLog, 32'd0);
+    pulse_parity(list_parity, TABLE_SCOPE_LIST, 20'(Orders + 70));
+    expected_parity_count++;
+    expect_log(1'b1, 13, Orders + 70, "list maintenance event");
+    write_ok(RegParityLog, 32'd0);
+    pulse_parity(free_parity, TABLE_FREE_LIST, 20'd0);
+    expected_parity_count++;
+    expect_log(1'b1, 14, 0, "free list event");
+    write_ok(RegParityLog, 32'd0);
+    pulse_parity(report_parity, TABLE_POSITION, 20'd27);
+    expected_parity_count++;
+    expect_log(1'b1, 8, 27, "report state event");
+    write_ok(RegParityLog, 32'd0);
+    report_parity.event_valid <= 1'b1;
+    report_parity.table_id    <= TABLE_ACCOUNT_EXPOSURE;
+    report_parity.index       <= 20'd9;
+    list_parity.event_valid   <= 1'b1;
+    list_parity.table_id      <= TABLE_SCOPE_LIST;
+    list_parity.index         <= 20'd3;
+    free_parity.event_valid   <= 1'b1;
+    @(posedge clk);
+    report_parity.event_valid <= 1'b0;
+    list_parity.event_valid   <= 1'b0;
+    free_parity.event_valid   <= 1'b0;
+    expected_parity_count += 3;
+    repeat (3) @(posedge clk);
+    expect_log(1'b1, 7, 9, "report state, list and free-list events in one cycle");
+    write_ok(RegParityLog, 32'd0);
+    list_parity.event_valid <= 1'b1;
+    list_parity.table_id    <= TABLE_SCOPE_LIST;
+    list_parity.index       <= 20'd33;
+    free_parity.event_valid <= 1'b1;
+    @(posedge clk);
+    list_parity.event_valid <= 1'b0;
+    free_parity.event_valid <= 1'b0;
+    expected_parity_count += 2;
+    repeat (3) @(posedge clk);
+    expect_log(1'b1, 13, 33, "list and free-list events in one cycle");
+    read_value(RegParityCount, value);
+    check(value == expected_parity_count, $sformatf(
+          "PARITY_COUNT %0d after state and list events, expected %0d", value, expected_parity_count
+          ));
+
+    // an order event, a report event, a report state event, a list event, a free-list event and a
+    // host read event in one cycle
     words = random_words();
     write_ok(RegParityInject, 32'h102);
     table_write(2, 7, words, 1'b1);
@@ -1428,15 +1814,27 @@ module tb_ptg_control;
         order_parity.event_valid     <= 1'b1;
         order_parity.table_id        <= TABLE_REFERENCE_PRICE;
         order_parity.index           <= 20'd30;
+        report_parity.event_valid    <= 1'b1;
+        report_parity.table_id       <= TABLE_ORDER_STORE;
+        report_parity.index          <= 20'd12;
+        list_parity.event_valid      <= 1'b1;
+        list_parity.table_id         <= TABLE_SCOPE_LIST;
+        list_parity.index            <= 20'd5;
+        free_parity.event_valid      <= 1'b1;
         @(posedge clk);
-        check(u_dut.host_parity_event && u_dut.order_parity_hit && u_dut.report_parity_hit,
-              "the three parity events are not in one cycle");
+        check(
+            u_dut.host_parity_event && u_dut.order_parity_hit && u_dut.report_parity_hit
+              && u_dut.state_parity_hit && u_dut.list_parity_hit && u_dut.free_parity_hit,
+            "the six parity events are not in one cycle");
         report_record.price_valid <= 1'b0;
         order_parity.event_valid  <= 1'b0;
+        report_parity.event_valid <= 1'b0;
+        list_parity.event_valid   <= 1'b0;
+        free_parity.event_valid   <= 1'b0;
       end
     join
     expected_reports_invalid++;
-    expected_parity_count += 3;
+    expected_parity_count += 6;
     wait_idle();
     read_value(RegParityCount, value);
     check(value == expected_parity_count, $sformatf(
@@ -1448,11 +1846,21 @@ module tb_ptg_control;
     table_write(2, 7, random_words(), 1'b0);
 
     // PARITY_INJECT for an absent table stays armed
-    write_ok(RegParityInject, 32'h109);
+    write_ok(RegParityInject, 32'h10A);
     table_write(4, 1, random_words(), 1'b0);
-    read_expect(RegParityInject, 32'h109, Okay);
+    read_expect(RegParityInject, 32'h10A, Okay);
     write_ok(RegParityInject, 32'd0);
     read_expect(RegParityInject, 32'd0, Okay);
+  endtask
+
+  task automatic pulse_parity(virtual ptg_parity_if port, input table_e table_id,
+                              input logic [TABLE_INDEX_WIDTH-1:0] index);
+    port.event_valid <= 1'b1;
+    port.table_id    <= table_id;
+    port.index       <= index;
+    @(posedge clk);
+    port.event_valid <= 1'b0;
+    repeat (3) @(posedge clk);
   endtask
 
   task automatic test_log_clear_race();
@@ -1467,15 +1875,22 @@ module tb_ptg_control;
     hit_previous_cycle = 0;
     write_ok(RegIrqMask, 32'd1);
 
-    // sweep the event strobe around the acceptance of a PARITY_LOG write, log empty throughout
-    for (int round = 0; round < 3; round++) begin
+    // sweep the event strobe around the acceptance of a PARITY_LOG write, log empty throughout;
+    // the write is also held back by a cycle so that the strobe lands right before its
+    // acceptance without relying on the random skew of the write server
+    for (int round = 0; round < 6; round++) begin
       for (int delay = 0; delay < 8; delay++) begin
+        int lead;
+        lead = round % 2;
         write_ok(RegParityLog, 32'd0);
         write_ok(RegIrqStatus, 32'd1);
         check(!irq, "irq before the log clear race");
         read_value(RegParityCount, count_before);
         fork
-          write_ok(RegParityLog, 32'd0);
+          begin
+            repeat (lead) @(posedge clk);
+            write_ok(RegParityLog, 32'd0);
+          end
           begin
             repeat (delay) @(posedge clk);
             order_parity.event_valid <= 1'b1;
@@ -1521,6 +1936,7 @@ module tb_ptg_control;
 
     next_report = 0;
     for (int step = 0; step < 3000; step++) begin
+      if ($urandom_range(3, 0) == 0) queue_report_event($urandom_range(2, 1));
       if ($urandom_range(2, 0) == 0) begin
         drive_verdict($urandom_range(NUM_REASONS - 1, 0));
       end else if (step >= next_report && $urandom_range(3, 0) == 0) begin
@@ -1541,9 +1957,10 @@ module tb_ptg_control;
         @(posedge clk);
       end
     end
-    while (verdict_pending.size() != 0) @(posedge clk);
+    while (verdict_pending.size() != 0 || report_event_pending.size() != 0) @(posedge clk);
     repeat (4) @(posedge clk);
     check_counters("after traffic");
+    check(expected_reports_unknown > 100, "too few REPORTS_UNKNOWN strobes");
 
     // every reason at least once, back to back
     for (int r = 0; r < NUM_REASONS; r++) drive_verdict(r);
@@ -1559,9 +1976,368 @@ module tb_ptg_control;
     check_counters("after second clear");
   endtask
 
+  // read-only state tables, served from the owners' stores
+  task automatic test_state_tables();
+    int tables[] = '{9, 12, 13};
+    logic first_bad_seen;
+    int first_bad_table;
+    int first_bad_index;
+
+    write_ok(RegParityLog, 32'd0);
+    first_bad_seen = 1'b0;
+    foreach (tables[t]) begin
+      int table_id;
+      int picks[$];
+      table_id = tables[t];
+      picks = '{0, table_entries(table_id) - 1};
+      for (int i = 0; i < 10; i++) picks.push_back($urandom_range(table_entries(table_id) - 1, 0));
+      if (table_id == 13) begin
+        picks.push_back(Orders - 1);
+        picks.push_back(Orders);
+        picks.push_back(Orders + NUM_SESSIONS - 1);
+        picks.push_back(Orders + NUM_SESSIONS);
+      end
+      foreach (picks[i]) begin
+        stored_t entry;
+        words_t expected;
+        logic bad;
+        int index;
+        index = picks[i];
+
+        // bits above the entry are noise that the staging window must not show
+        for (int w = 0; w < STAGING_WORDS; w++) entry.data[32*w+:32] = $urandom;
+        bad = $urandom_range(4, 0) == 0;
+        entry.parity = (^entry.data) ^ bad;
+        owner_ram[owner_key(table_e'(table_id), 1'b0, TABLE_INDEX_WIDTH'(index))] = entry;
+        case (table_id)
+          9:  expected = order_words(order_entry_t'(entry.data[ORDER_ENTRY_WIDTH-1:0]));
+          12: expected = way_words(book_way_t'(entry.data[BOOK_WAY_WIDTH-1:0]));
+          default: begin
+            if (index < Orders) begin
+              expected = links_words(scope_links_t'(entry.data[4*LINK_WIDTH-1:0]));
+            end else begin
+              foreach (expected[w]) expected[w] = '0;
+              expected[0] = link_word(link_t'(entry.data[LINK_WIDTH-1:0]));
+            end
+          end
+        endcase
+        table_model[model_key(table_id, 1'b0, index)] = expected;
+        parity_bad[model_key(table_id, 1'b0, index)]  = bad;
+        if (bad && !first_bad_seen) begin
+          first_bad_seen  = 1'b1;
+          first_bad_table = table_id;
+          first_bad_index = index;
+        end
+        table_read_check(table_id, index, 1'($urandom));
+      end
+    end
+    if (first_bad_seen) expect_log(1'b1, first_bad_table, first_bad_index, "state table read");
+    check(owner_port_requests[3] > 20 && owner_port_requests[4] > 10,
+          "book or scope-list owner saw too few requests");
+  endtask
+
+  // kill registers against a reference of the kill rules, kept by a monitor of the host port
+  typedef struct {
+    logic set;
+    int   scope;
+    int   id;
+  } kill_op_t;
+
+  kill_op_t kill_ops_at[int][$];
+  logic ref_register_global;
+  logic [NUM_SESSIONS-1:0] ref_register_session;
+  logic [Accounts-1:0] ref_register_account;
+  logic ref_pipeline_global;
+  logic [NUM_SESSIONS-1:0] ref_pipeline_session;
+  logic [Accounts-1:0] ref_pipeline_account;
+  logic ref_irq_kill;
+  logic [31:0] ref_kill_status_at[int];
+  logic [31:0] ref_session_low_at[int];
+  logic [31:0] ref_session_high_at[int];
+  logic [31:0] ref_account_state_at[int];
+  int unsigned kill_changes;
+  int unsigned kill_raises;
+  int unsigned kill_same_cycle;
+  int unsigned pipeline_kill_hits;
+  int raise_percent;
+  bit kill_traffic;
+  bit raise_global_only;
+
+  // applies the writes of one cycle, host first, and says whether a bit changed
+  function automatic logic apply_kill_ops(input kill_op_t ops[$], inout logic global_kill,
+                                          inout logic [NUM_SESSIONS-1:0] session_kill,
+                                          inout logic [Accounts-1:0] account_kill);
+    logic changed;
+    changed = 1'b0;
+    foreach (ops[i]) begin
+      case (ops[i].scope)
+        0: begin
+          changed |= global_kill != ops[i].set;
+          global_kill = ops[i].set;
+        end
+        1: begin
+          changed |= session_kill[ops[i].id] != ops[i].set;
+          session_kill[ops[i].id] = ops[i].set;
+        end
+        default: begin
+          changed |= account_kill[ops[i].id] != ops[i].set;
+          account_kill[ops[i].id] = ops[i].set;
+        end
+      endcase
+    end
+    return changed;
+  endfunction
+
+  initial
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        kill_ops_at.delete();
+        ref_register_global = 1'b0;
+        ref_register_session = '0;
+        ref_register_account = '0;
+        ref_pipeline_global = 1'b0;
+        ref_pipeline_session = '0;
+        ref_pipeline_account = '0;
+        ref_irq_kill = 1'b0;
+        kill_host.raise <= 1'b0;
+      end else begin
+        kill_op_t op;
+        logic changed;
+        logic host_op;
+        int now;
+        now = int'(cycle);
+
+        // writes of this cycle: KILL_CONTROL on the host port, then a raise
+        host_op = 1'b0;
+        if (s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready
+            && s_axil_awaddr[11:2] == RegKillControl[11:2] && s_axil_wstrb == 4'hF) begin
+          op.set = s_axil_wdata[0];
+          op.scope = int'(s_axil_wdata[2:1]);
+          op.id = int'(s_axil_wdata[31:16]);
+          if (op.scope == 0 || (op.scope == 1 && op.id < NUM_SESSIONS)
+              || (op.scope == 2 && op.id < Accounts)) begin
+            kill_ops_at[now].push_back(op);
+            host_op = 1'b1;
+          end
+        end
+        if (kill_host.raise) begin
+          op.set = 1'b1;
+          op.scope = kill_host.raise_global ? 0 : 2;
+          op.id = int'(kill_host.raise_account);
+          if (op.scope == 0 || op.id < Accounts) begin
+            kill_ops_at[now].push_back(op);
+            kill_raises++;
+            if (host_op) kill_same_cycle++;
+          end
+        end
+
+        // register view holds the writes up to now - 4, pipeline view up to now - 18
+        changed = 1'b0;
+        if (kill_ops_at.exists(now - KILL_VISIBLE_DELAY)) begin
+          changed = apply_kill_ops(
+              kill_ops_at[now-KILL_VISIBLE_DELAY],
+              ref_register_global,
+              ref_register_session,
+              ref_register_account
+          );
+        end
+        if (kill_ops_at.exists(now - C_KEYS - KILL_VISIBLE_DELAY)) begin
+          void'(apply_kill_ops(
+              kill_ops_at[now-C_KEYS-KILL_VISIBLE_DELAY],
+              ref_pipeline_global,
+              ref_pipeline_session,
+              ref_pipeline_account
+          ));
+          kill_ops_at.delete(now - C_KEYS - KILL_VISIBLE_DELAY);
+        end
+        if (changed) kill_changes++;
+
+        check(kill_host.changed === changed, $sformatf(
+              "kill changed %b, expected %b", kill_host.changed, changed));
+        check(
+            kill_host.global_kill === ref_register_global
+              && kill_host.session_kill === ref_register_session,
+            "kill register view");
+        check(
+            kill_host.account_kill === (int'(kill_host.status_account) < Accounts
+              && ref_register_account[kill_host.status_account[3:0]]),
+            $sformatf(
+            "account %0d kill register view %b", kill_host.status_account, kill_host.account_kill));
+        check(
+            kill_pipeline.global_kill === ref_pipeline_global
+              && kill_pipeline.session_kill === ref_pipeline_session,
+            "kill pipeline view");
+        check(kill_pipeline.account_kill === ref_pipeline_account[kill_pipeline.account[3:0]],
+              $sformatf(
+              "account %0d kill pipeline view %b", kill_pipeline.account, kill_pipeline.account_kill
+              ));
+        if (ref_pipeline_account[kill_pipeline.account[3:0]]) pipeline_kill_hits++;
+
+        // register reads in this cycle see these values
+        ref_kill_status_at[now] = {31'd0, ref_register_global};
+        ref_session_low_at[now] = ref_register_session[31:0];
+        ref_session_high_at[now] = ref_register_session[63:32];
+        ref_account_state_at[now] = {
+          31'd0,
+          int'(kill_host.status_account) < Accounts
+            && ref_register_account[kill_host.status_account[3:0]]
+        };
+
+        // IRQ_STATUS.KILL: a clear in the cycle of a change keeps the bit
+        if (s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready
+            && s_axil_awaddr[11:2] == RegIrqStatus[11:2] && s_axil_wstrb == 4'hF
+            && s_axil_wdata[1]) begin
+          ref_irq_kill = 1'b0;
+        end
+        ref_irq_kill |= changed;
+
+        // next cycle: the account the checks ask for, and raises from reports, drawn only while
+        // the kill test runs so that the other sections keep their random sequences
+        if (kill_traffic) begin
+          kill_pipeline.account <= 16'($urandom_range(Accounts - 1, 0));
+          kill_host.raise <= $urandom_range(99, 0) < raise_percent;
+          kill_host.raise_global <= raise_global_only || $urandom_range(7, 0) == 0;
+          kill_host.raise_account <= 16'($urandom_range(Accounts + 3, 0));
+        end else begin
+          kill_pipeline.account <= 16'(int'(cycle) % Accounts);
+          kill_host.raise <= 1'b0;
+        end
+      end
+    end
+
+  task automatic kill_read_check(input logic [11:0] address);
+    logic [31:0] value;
+    logic [31:0] expected;
+    int r;
+    read_value(address, value);
+    r = int'(last_read_cycle);
+    case (address)
+      RegKillStatus: expected = ref_kill_status_at[r];
+      RegSessionKillLow: expected = ref_session_low_at[r];
+      RegSessionKillHigh: expected = ref_session_high_at[r];
+      default: expected = ref_account_state_at[r];
+    endcase
+    check(value === expected, $sformatf(
+          "kill register %03h read in cycle %0d: %08h, expected %08h", address, r, value, expected
+          ));
+  endtask
+
+  task automatic kill_write(input int scope, input int id, input logic set, input logic mass);
+    write_ok(RegKillControl, {16'(id), 12'd0, mass, 2'(scope), set});
+  endtask
+
+  task automatic test_kill();
+    logic [11:0] views[] = '{
+        RegKillStatus,
+        RegSessionKillLow,
+        RegSessionKillHigh,
+        RegAccountKillState
+    };
+    logic [31:0] value;
+    int unsigned changes_before;
+
+    kill_traffic = 1'b1;
+    write_ok(RegIrqStatus, 32'h7);
+    write_ok(RegIrqMask, 32'h2);
+
+    // one write of each scope, seen from w + 4 in the registers and w + 18 in the pipeline
+    kill_write(0, 0, 1'b1, 1'b0);
+    kill_read_check(RegKillStatus);
+    repeat (30) @(posedge clk);
+    kill_read_check(RegKillStatus);
+    read_value(RegIrqStatus, value);
+    check(value[1] && ref_irq_kill, "IRQ_STATUS.KILL after a global kill");
+    check(irq, "irq with KILL enabled");
+    write_ok(RegIrqStatus, 32'h2);
+    read_value(RegIrqStatus, value);
+    check(!value[1], "IRQ_STATUS.KILL after its clear");
+    kill_write(0, 0, 1'b1, 1'b1);
+    repeat (10) @(posedge clk);
+    read_value(RegIrqStatus, value);
+    check(!value[1], "IRQ_STATUS.KILL set by a write that changed nothing");
+    kill_write(1, 63, 1'b1, 1'b0);
+    kill_write(1, 5, 1'b1, 1'b0);
+    kill_write(2, 7, 1'b1, 1'b0);
+    write_ok(RegAccountKillIndex, 32'd7);
+    kill_read_check(RegAccountKillState);
+    repeat (30) @(posedge clk);
+    foreach (views[i]) kill_read_check(views[i]);
+
+    // a host write and a raise of the same set bit in one cycle change nothing
+    changes_before = kill_changes;
+    raise_global_only = 1'b1;
+    raise_percent = 100;
+    kill_write(0, 0, 1'b1, 1'b0);
+    raise_percent = 0;
+    raise_global_only = 1'b0;
+    repeat (30) @(posedge clk);
+    check(kill_changes == changes_before, "a raise beside a host write of a set bit changed it");
+    check(kill_same_cycle > 0, "no raise in the cycle of a host write");
+
+    // ids beyond the tables and the unused scope change nothing
+    changes_before = kill_changes;
+    kill_write(1, 64, 1'b1, 1'b0);
+    kill_write(1, 65535, 1'b1, 1'b0);
+    kill_write(2, Accounts, 1'b1, 1'b0);
+    kill_write(3, 0, 1'b0, 1'b0);
+    kill_write(3, 5, 1'b1, 1'b0);
+    repeat (30) @(posedge clk);
+    check(kill_changes == changes_before, "a kill write out of range changed a kill bit");
+    write_ok(RegAccountKillIndex, 32'(Accounts));
+    kill_read_check(RegAccountKillState);
+
+    // random writes, reads and raises, with raise bursts across host writes
+    for (int step = 0; step < 400; step++) begin
+      int pick;
+      raise_percent = step % 50 < 5 ? 100 : 3;
+      pick = $urandom_range(9, 0);
+      if (pick < 4) begin
+        kill_write($urandom_range(3, 0), $urandom_range(1, 0) == 0 ? $urandom_range(Accounts + 2, 0
+                   ) : $urandom_range(NUM_SESSIONS + 2, 0), $urandom_range(2, 0) != 0,
+                   1'($urandom));
+      end else if (pick < 8) begin
+        kill_read_check(views[$urandom_range(3, 0)]);
+      end else if (pick == 8) begin
+        write_ok(RegAccountKillIndex, $urandom_range(Accounts + 1, 0));
+      end else begin
+        repeat ($urandom_range(20, 0)) @(posedge clk);
+      end
+    end
+    raise_percent = 0;
+    repeat (30) @(posedge clk);
+    foreach (views[i]) kill_read_check(views[i]);
+    read_value(RegIrqStatus, value);
+    check(value[1] == ref_irq_kill, "IRQ_STATUS.KILL against the reference");
+    check(kill_raises > 50 && kill_same_cycle > 0 && kill_changes > 50 && pipeline_kill_hits > 0,
+          $sformatf(
+          "kill traffic: %0d raises, %0d beside a host write, %0d changes",
+          kill_raises,
+          kill_same_cycle,
+          kill_changes
+          ));
+
+    // clear everything again
+    kill_write(0, 0, 1'b0, 1'b0);
+    for (int id = 0; id < NUM_SESSIONS; id++) kill_write(1, id, 1'b0, 1'b0);
+    for (int id = 0; id < Accounts; id++) kill_write(2, id, 1'b0, 1'b0);
+    repeat (30) @(posedge clk);
+    foreach (views[i]) kill_read_check(views[i]);
+    check(!ref_register_global && ref_register_session == '0 && ref_register_account == '0,
+          "kill state not cleared");
+    write_ok(RegIrqStatus, 32'h2);
+    write_ok(RegIrqMask, 32'd0);
+    kill_traffic = 1'b0;
+    $display("control: kill %0d changes, %0d raises, %0d raises beside a host write", kill_changes,
+             kill_raises, kill_same_cycle);
+  endtask
+
   task automatic test_final_reset();
     logic [31:0] value;
-    // reset with irq high and a read response waiting
+    // reset with irq high, a kill set and a read response waiting
+    kill_write(0, 0, 1'b1, 1'b0);
+    kill_write(2, 3, 1'b1, 1'b0);
+    write_ok(RegAccountKillIndex, 32'd3);
     write_ok(RegIrqMask, 32'd7);
     write_ok(RegParityLog, 32'd0);
     order_parity.event_valid <= 1'b1;
@@ -1585,6 +2361,11 @@ module tb_ptg_control;
     read_expect(RegParityCount, 32'd0, Okay);
     read_expect(RegParityLog, 32'd0, Okay);
     read_expect(RegTableIndex, 32'd0, Okay);
+    read_expect(RegKillStatus, 32'd0, Okay);
+    read_expect(RegSessionKillLow, 32'd0, Okay);
+    read_expect(RegSessionKillHigh, 32'd0, Okay);
+    read_expect(RegAccountKillIndex, 32'd0, Okay);
+    read_expect(RegAccountKillState, 32'd0, Okay);
     read_value(RegStatus, value);
     check(value == 32'd0, $sformatf("STATUS after the second reset %08h", value));
     for (int w = 0; w < STAGING_WORDS; w++) read_expect(RegData0 + 12'(4 * w), 32'd0, Okay);
@@ -1631,6 +2412,24 @@ module tb_ptg_control;
     order_parity.event_valid = 1'b0;
     order_parity.table_id = TABLE_ORDER_TEMPLATE;
     order_parity.index = '0;
+    report_parity.event_valid = 1'b0;
+    report_parity.table_id = TABLE_ORDER_STORE;
+    report_parity.index = '0;
+    list_parity.event_valid = 1'b0;
+    list_parity.table_id = TABLE_SCOPE_LIST;
+    list_parity.index = '0;
+    free_parity.event_valid = 1'b0;
+    free_parity.table_id = TABLE_FREE_LIST;
+    free_parity.index = '0;
+    report_event.unknown = 1'b0;
+    report_event.invalid = 1'b0;
+    kill_host.raise = 1'b0;
+    kill_host.raise_global = 1'b0;
+    kill_host.raise_account = '0;
+    kill_pipeline.account = '0;
+    raise_percent = 0;
+    kill_traffic = 1'b0;
+    raise_global_only = 1'b0;
     verdict.valid = 1'b0;
     verdict.release_message = 1'b0;
     verdict.reason = REASON_NONE;
@@ -1703,6 +2502,10 @@ module tb_ptg_control;
     $display("control: log clear race done, %0d checks failed", failed);
     test_counters();
     $display("control: counters done, %0d checks failed", failed);
+    test_state_tables();
+    $display("control: state tables done, %0d checks failed", failed);
+    test_kill();
+    $display("control: kill done, %0d checks failed", failed);
     test_final_reset();
     $display("control: final reset done, %0d checks failed", failed);
 

@@ -2,6 +2,8 @@ rtl/ptg_pkg.sv
 rtl/if/ptg_beat_if.sv
 rtl/if/ptg_frame_if.sv
 rtl/if/ptg_check_if.sv
+rtl/if/ptg_parity_if.sv
+rtl/if/ptg_result_if.sv
 rtl/if/ptg_verdict_if.sv
 rtl/if/ptg_credit_if.sv
 rtl/ptg_fifo.sv

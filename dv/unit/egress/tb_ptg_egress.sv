@@ -72,7 +72,25 @@ module tb_ptg_egress;
     logic [PRICE_WIDTH-1:0]          price;
     logic [NOTIONAL_WIDTH-1:0]       notional;
     logic [TIME_WIDTH-1:0]           timestamp;
+    reason_vector_t                  book_fail;
+    reason_vector_t                  exposure_fail;
+    reason_vector_t                  position_fail;
+    logic                            config_parity;
+    table_e                          config_table;
+    logic [TABLE_INDEX_WIDTH-1:0]    config_index;
+    logic                            book_parity;
+    table_e                          book_table;
+    logic [TABLE_INDEX_WIDTH-1:0]    book_index;
+    logic                            exposure_parity;
+    logic [TABLE_INDEX_WIDTH-1:0]    exposure_index;
+    logic                            position_parity;
+    logic [TABLE_INDEX_WIDTH-1:0]    position_index;
   } message_t;
+
+  typedef struct {
+    table_e                       table_id;
+    logic [TABLE_INDEX_WIDTH-1:0] index;
+  } parity_event_t;
 
   typedef struct {
     int                          arrival;
@@ -100,7 +118,12 @@ module tb_ptg_egress;
   ptg_beat_if held_beat ();
   ptg_frame_if frame ();
   ptg_check_if check ();
+  ptg_parity_if check_parity ();
+  ptg_result_if book_result ();
+  ptg_result_if exposure_result ();
+  ptg_result_if position_result ();
   ptg_verdict_if verdict ();
+  ptg_parity_if order_parity ();
   ptg_credit_if credit ();
 
   logic                     m_egress_tvalid;
@@ -131,10 +154,15 @@ module tb_ptg_egress;
   );
 
   ptg_verdict u_verdict (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .check  (check),
-      .verdict(verdict)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .check          (check),
+      .check_parity   (check_parity),
+      .book_result    (book_result),
+      .exposure_result(exposure_result),
+      .position_result(position_result),
+      .verdict        (verdict),
+      .order_parity   (order_parity)
   );
 
   ptg_egress u_egress (
@@ -240,6 +268,10 @@ module tb_ptg_egress;
   int unsigned framing_partial;
   int unsigned resets;
   int unsigned lost_in_reset;
+  int unsigned state_decided;
+  int unsigned parity_events;
+  int unsigned parity_by_table[NUM_TABLES];
+  parity_event_t parity_expected[int];
   int unsigned first_after_reset;
   int fifo_peak;
   int egress_waiting;
@@ -425,6 +457,29 @@ module tb_ptg_egress;
     return vector;
   endfunction
 
+  // state fail vectors of a rejected message, each unit with its own codes
+  function automatic reason_vector_t random_state_fail(input int unit_id);
+    reason_vector_t vector;
+    int codes[$];
+    case (unit_id)
+      0: codes = '{7, 16, 17, 18, 19, 20};
+      1: codes = '{7, 23};
+      default: codes = '{7, 21, 22};
+    endcase
+    vector = '0;
+    foreach (codes[i]) begin
+      if ($urandom_range(3) == 0) vector[codes[i]] = 1'b1;
+    end
+    return vector;
+  endfunction
+
+  function automatic reason_e lowest(input reason_vector_t vector);
+    for (int code = 1; code < NUM_REASONS; code++) begin
+      if (vector[code]) return reason_e'(code);
+    end
+    return REASON_NONE;
+  endfunction
+
   task automatic start_message();
     message_t message;
     beat_t beat;
@@ -443,11 +498,53 @@ module tb_ptg_egress;
     message.notional = random_word();
 
     release_message = $urandom_range(99) < phases[phase_index].release_percent;
+    message.book_fail = '0;
+    message.exposure_fail = '0;
+    message.position_fail = '0;
     if (release_message) begin
       message.fail   = '0;
       message.reason = REASON_NONE;
     end else begin
+      int mode;
       message.fail = random_fail(message.reason);
+
+      // a reject decided by the stateless checks, by the state units, or by both
+      mode = $urandom_range(2);
+      if (mode != 0) begin
+        message.book_fail = random_state_fail(0);
+        message.exposure_fail = random_state_fail(1);
+        message.position_fail = random_state_fail(2);
+        if (mode == 1) begin
+          message.fail = '0;
+          if ((message.book_fail | message.exposure_fail | message.position_fail) == '0) begin
+            message.exposure_fail[int'(REASON_EXPOSURE)] = 1'b1;
+          end
+        end
+        message.reason = lowest(
+            message.fail | message.book_fail | message.exposure_fail | message.position_fail);
+        if (lowest(message.fail) != message.reason) state_decided++;
+      end
+    end
+
+    // parity events of the config tables and of each state unit
+    message.config_parity = $urandom_range(9) == 0;
+    message.config_table = table_e'($urandom_range(int'(TABLE_REFERENCE_PRICE)));
+    message.config_index = TABLE_INDEX_WIDTH'($urandom);
+    message.book_parity = $urandom_range(15) == 0;
+    message.book_table = $urandom_range(1) == 0 ? TABLE_ORDER_STORE : TABLE_BOOK_INDEX;
+    message.book_index = TABLE_INDEX_WIDTH'($urandom);
+    message.exposure_parity = $urandom_range(15) == 0;
+    message.exposure_index = TABLE_INDEX_WIDTH'($urandom);
+    message.position_parity = $urandom_range(15) == 0;
+    message.position_index = TABLE_INDEX_WIDTH'($urandom);
+    if (message.config_parity) begin
+      parity_expected[message.c0+C_VERDICT+1] = '{message.config_table, message.config_index};
+    end else if (message.exposure_parity) begin
+      parity_expected[message.c0+C_VERDICT+1] = '{TABLE_ACCOUNT_EXPOSURE, message.exposure_index};
+    end else if (message.position_parity) begin
+      parity_expected[message.c0+C_VERDICT+1] = '{TABLE_POSITION, message.position_index};
+    end else if (message.book_parity) begin
+      parity_expected[message.c0+C_VERDICT+1] = '{message.book_table, message.book_index};
     end
 
     // extracted fields, with the garbage a faulted message may carry
@@ -595,6 +692,31 @@ module tb_ptg_egress;
     check.quantity = '0;
     check.price = '0;
     check.notional = '0;
+    check_parity.event_valid = 1'b0;
+    check_parity.table_id = table_e'($urandom_range(int'(TABLE_REFERENCE_PRICE)));
+    check_parity.index = TABLE_INDEX_WIDTH'($urandom);
+    drive_result(book_result, 1'b0, reason_vector_t'($urandom), 1'($urandom), TABLE_BOOK_INDEX,
+                 TABLE_INDEX_WIDTH'($urandom));
+    drive_result(exposure_result, 1'b0, reason_vector_t'($urandom), 1'($urandom),
+                 TABLE_ACCOUNT_EXPOSURE, TABLE_INDEX_WIDTH'($urandom));
+    drive_result(position_result, 1'b0, reason_vector_t'($urandom), 1'($urandom), TABLE_POSITION,
+                 TABLE_INDEX_WIDTH'($urandom));
+  endtask
+
+  // outside c27 the results belong to other operations, so they carry noise
+  task automatic drive_result(virtual ptg_result_if result, input logic valid,
+                              input reason_vector_t fail, input logic parity_error,
+                              input table_e parity_table,
+                              input logic [TABLE_INDEX_WIDTH-1:0] parity_index);
+    result.valid = valid;
+    result.source = valid ? SOURCE_ORDER : source_e'($urandom_range(2));
+    result.fail = fail;
+    result.parity_error = parity_error;
+    result.parity_table = parity_table;
+    result.parity_index = parity_index;
+    result.invalid = 1'($urandom);
+    result.unknown = 1'($urandom);
+    result.account = ACCOUNT_ID_WIDTH'($urandom);
   endtask
 
   // inputs for the current cycle, driven away from the rising edge
@@ -651,6 +773,17 @@ module tb_ptg_egress;
         check.quantity = message.quantity;
         check.price = message.price;
         check.notional = message.notional;
+        check_parity.event_valid = message.config_parity;
+        check_parity.table_id = message.config_table;
+        check_parity.index = message.config_index;
+      end
+      if (message.c0 + C_VERDICT == cycle) begin
+        drive_result(book_result, 1'b1, message.book_fail, message.book_parity, message.book_table,
+                     message.book_index);
+        drive_result(exposure_result, 1'b1, message.exposure_fail, message.exposure_parity,
+                     TABLE_ACCOUNT_EXPOSURE, message.exposure_index);
+        drive_result(position_result, 1'b1, message.position_fail, message.position_parity,
+                     TABLE_POSITION, message.position_index);
       end
     end
 
@@ -898,6 +1031,29 @@ module tb_ptg_egress;
     expect_records(message);
   endtask
 
+  // one merged parity event per message, a cycle after its verdict
+  task automatic check_order_parity();
+    bit due;
+    due = parity_expected.exists(cycle);
+    if (order_parity.event_valid !== due) begin
+      fail($sformatf("order parity event %b, expected %b", order_parity.event_valid, due));
+    end else if (due) begin
+      parity_events++;
+      parity_by_table[int'(parity_expected[cycle].table_id)]++;
+      if (order_parity.table_id !== parity_expected[cycle].table_id
+          || order_parity.index !== parity_expected[cycle].index) begin
+        fail($sformatf(
+             "order parity table %0d index %0d, expected %0d %0d",
+             order_parity.table_id,
+             order_parity.index,
+             parity_expected[cycle].table_id,
+             parity_expected[cycle].index
+             ));
+      end
+    end
+    if (due) parity_expected.delete(cycle);
+  endtask
+
   task automatic clear_for_reset();
     if (cycle == 0 || rst_n_previous) begin
       lost_in_reset += egress_expected.size() + notice_expected.size() + audit_expected.size()
@@ -905,6 +1061,7 @@ module tb_ptg_egress;
       if (cycle != 0) resets++;
     end
     pipeline.delete();
+    parity_expected.delete();
     held_expected.delete();
     egress_expected.delete();
     notice_expected.delete();
@@ -978,6 +1135,7 @@ module tb_ptg_egress;
       end
     end
     check_verdict(verdict_due, reject_due);
+    check_order_parity();
 
     // record occupancy and messages between frame.start and verdict
     expected_notice_ok = RecordDepth - notice_records > in_flight;
@@ -1088,6 +1246,15 @@ module tb_ptg_egress;
       fail("resets in traffic or the first message after them not exercised");
     end
     if (framing_silent == 0 || framing_partial == 0) fail("framing faults not exercised");
+    $display("state units: %0d rejects decided by a state code, %0d merged parity events",
+             state_decided, parity_events);
+    if (state_decided == 0) fail("no reject decided by a state unit's code");
+    foreach (parity_by_table[table_id]) begin
+      if (table_id <= int'(TABLE_ORDER_STORE) && parity_by_table[table_id] == 0) begin
+        fail($sformatf("no merged parity event of table %0d", table_id));
+      end
+    end
+    if (parity_by_table[int'(TABLE_BOOK_INDEX)] == 0) fail("no merged parity event of table 12");
     missing = 0;
     for (int beat = 0; beat < MAX_MSG_BEATS; beat++) begin
       if (stall_hits[StreamEgress][beat] == 0) missing++;

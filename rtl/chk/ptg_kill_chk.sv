@@ -1,0 +1,94 @@
+module ptg_kill_chk
+  import ptg_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    write,
+    input logic                    raise,
+    input logic                    register_global,
+    input logic [NUM_SESSIONS-1:0] register_session,
+    input logic                    pipeline_global,
+    input logic [NUM_SESSIONS-1:0] pipeline_session,
+    input logic                    changed,
+    input logic                    visible_raise_global
+);
+
+  localparam int RegisterDelay = KILL_VISIBLE_DELAY;
+  localparam int PipelineDelay = C_KEYS + KILL_VISIBLE_DELAY;
+  localparam int ViewGap = PipelineDelay - RegisterDelay;
+
+  // cycles since reset, saturating beyond the pipeline delay
+  int reset_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_age <= 0;
+    else if (reset_age <= PipelineDelay) reset_age <= reset_age + 1;
+  end
+
+  // views change only a fixed time after a write or a raise
+  register_view_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age > RegisterDelay && ($changed(
+      register_global
+  ) || $changed(
+      register_session
+  )) |-> $past(
+      write || raise, RegisterDelay
+  ));
+
+  // the 14 and 18-cycle $past are the kill timing under check
+  /* verilator lint_off TICKCOUNT */
+  pipeline_view_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age > PipelineDelay && ($changed(
+      pipeline_global
+  ) || $changed(
+      pipeline_session
+  )) |-> $past(
+      write || raise, PipelineDelay
+  ));
+
+  // the pipeline view is the register view 14 cycles later
+  pipeline_follows_register :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age > ViewGap |-> pipeline_global == $past(
+      register_global, ViewGap
+  ) && pipeline_session == $past(
+      register_session, ViewGap
+  ));
+  /* verilator lint_on TICKCOUNT */
+
+  // a raise applies after a host write of the same cycle, so a global raise always leaves the
+  // global kill set
+  raise_applied_last :
+  assert property (@(posedge clk) disable iff (!rst_n) visible_raise_global |=> register_global);
+
+  // change strobe
+  change_has_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      changed |-> reset_age > RegisterDelay && $past(
+      write || raise, RegisterDelay
+  ));
+
+  register_change_strobed :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age > 0 && ($changed(
+      register_global
+  ) || $changed(
+      register_session
+  )) |-> changed);
+
+  changed_low_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !changed);
+
+endmodule
+
+bind ptg_kill ptg_kill_chk u_ptg_kill_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .write               (host.write),
+    .raise               (host.raise),
+    .register_global     (register_global),
+    .register_session    (register_session),
+    .pipeline_global     (pipeline_global),
+    .pipeline_session    (pipeline_session),
+    .changed             (host.changed),
+    .visible_raise_global(visible.raise.valid && visible.raise.scope == KILL_GLOBAL)
+);
