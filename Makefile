@@ -97,6 +97,13 @@ test-one:
 	python3 scripts/run_tests.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT) --only $(T)
 
+.PHONY: book-full
+book-full:
+	$(call require,python3)
+	$(call require,verilator)
+	python3 scripts/run_tests.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT) --only gate_book_full
+
 # planted faults, each applied to a copy
 MUTANT_TIMEOUT ?= 1800
 

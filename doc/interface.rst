@@ -492,7 +492,8 @@ A valid report reads both book-index buckets of its key and, when the key is fou
 order-store entry. When the report then applies to that order (it is not counted in
 ``REPORTS_UNKNOWN``), it also uses the order's exposure entry and every way of its pair's position
 bucket. A report with a parity error in an entry it uses is not applied and is counted in
-``REPORTS_INVALID`` only. A bad book-index way or order-store entry sets the global kill, because the
+``REPORTS_INVALID`` (and, having extracted without a fault, in ``REPORTS_BY_KIND``), never in
+``REPORTS_UNKNOWN``. A bad book-index way or order-store entry sets the global kill, because the
 order's account cannot be trusted, and a bad exposure or position entry sets the kill of the
 order's account. The kill takes effect as if written through ``KILL_CONTROL`` 2 cycles after the
 report's commit. The scope lists are not read by messages or reports. A parity error found while

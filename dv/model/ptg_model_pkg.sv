@@ -1,5 +1,6 @@
 package ptg_model_pkg;
   import ptg_pkg::*;
+  import ptg_book_model_pkg::*;
 
   // timing rules of the gate, counted in port cycles
   localparam int HoldLatency = 32;
@@ -26,7 +27,14 @@ package ptg_model_pkg;
   localparam int TableAccountConfig = 5;
   localparam int TableReferencePrice = 6;
   localparam int TableFirstState = 7;
-  localparam int TableLastState = 11;
+  localparam int TableAccountExposure = 7;
+  localparam int TablePosition = 8;
+  localparam int TableOrderStore = 9;
+  localparam int TableAccountThrottle = 10;
+  localparam int TableSessionThrottle = 11;
+  localparam int TableBookIndex = 12;
+  localparam int TableScopeList = 13;
+  localparam int NumTables = 14;
 
   // register map
   localparam bit [11:0] RegId = 12'h000;
@@ -67,6 +75,16 @@ package ptg_model_pkg;
   localparam int StatusShadowHold = 3;
   localparam int StatusTableParity = 4;
 
+  // state commit schedule
+  localparam int CommitOffset = 25;
+  localparam int ReportReady = 24;
+  localparam int HostReady = 4;
+  localparam int CommitGap = 2;
+  localparam int ReportSpacing = 6;
+  localparam int ReportKillDelay = 2;
+  localparam int KillDelay = 4;
+  localparam int RaceWindow = 32;
+
   typedef bit [639:0] image_t;
 
   typedef struct {
@@ -74,6 +92,23 @@ package ptg_model_pkg;
     image_t image;
     bit     bad;
   } version_t;
+
+  typedef struct {
+    longint effective;
+    int     scope;
+    int     id;
+    bit     set;
+    bit     raised;
+  } kill_event_t;
+
+  // host write to a state table, a commit of its own
+  typedef struct {
+    longint accept;
+    int     table_id;
+    int     index;
+    image_t image;
+    bit     bad;
+  } host_state_write_t;
 
   class ptg_random;
     local bit [63:0] state;
@@ -156,6 +191,10 @@ package ptg_model_pkg;
     int parity_table;
     int parity_index;
     bit report_valid;
+    longint ready;
+    longint commit;
+    bit unknown;
+    bit racy;
     bit [63:0] notice[3];
     bit [63:0] audit[5];
 
@@ -407,26 +446,6 @@ package ptg_model_pkg;
     endfunction
   endclass
 
-  // book, exposure, throttles and kill state; every check passes until those units are modelled
-  class ptg_state_units;
-    virtual function bit killed(ptg_verdict v);
-      return 1'b0;
-    endfunction
-
-    virtual function bit [31:0] order_fails(ptg_verdict v);
-      return '0;
-    endfunction
-
-    virtual function void order_commit(ptg_verdict v);
-    endfunction
-
-    virtual function void report_commit(ptg_verdict v);
-    endfunction
-
-    virtual function void reset();
-    endfunction
-  endclass
-
   class ptg_model;
     int num_accounts;
     int num_instruments;
@@ -434,8 +453,23 @@ package ptg_model_pkg;
     bit mass_cancel_en;
     bit audit_en;
     bit ratio_en;
+    int num_position_buckets;
+    int num_book_buckets;
     ptg_tables tables;
-    ptg_state_units state;
+    ptg_book_model book;
+
+    // kill bits as a message with a given c0 samples them
+    kill_event_t kill_events[$];
+
+    // state commits waiting for the scoreboard to place them
+    host_state_write_t host_state_writes[$];
+    longint last_state_commit;
+    longint state_read_cycle;
+    bit staging_uncertain;
+    bit state_staging;
+    bit [31:0] staging_care[STAGING_WORDS];
+    int racy_reports;
+    string racy_first;
 
     // host-visible registers
     bit [31:0] staging[STAGING_WORDS];
@@ -457,6 +491,7 @@ package ptg_model_pkg;
     // counters
     bit [31:0] verdict_count[NUM_REASONS];
     bit [31:0] reports_invalid;
+    bit [31:0] reports_unknown;
     bit [31:0] reports_by_kind[7];
     bit [31:0] parity_count;
     bit parity_log_valid;
@@ -466,21 +501,32 @@ package ptg_model_pkg;
     int messages;
 
     function new(int num_accounts, int num_instruments, int num_orders, bit mass_cancel_en,
-                 bit audit_en, bit ratio_en);
+                 bit audit_en, bit ratio_en, int num_position_buckets = 2048,
+                 int num_book_buckets = 8192);
       this.num_accounts = num_accounts;
       this.num_instruments = num_instruments;
       this.num_orders = num_orders;
       this.mass_cancel_en = mass_cancel_en;
       this.audit_en = audit_en;
       this.ratio_en = ratio_en;
+      this.num_position_buckets = num_position_buckets;
+      this.num_book_buckets = num_book_buckets;
       tables = new(num_accounts, num_instruments);
-      state = new();
+      book = new(num_orders, num_accounts, num_position_buckets, num_book_buckets);
       reset();
     endfunction
 
     function void reset();
       tables.clear();
-      state.reset();
+      book.reset();
+      kill_events.delete();
+      host_state_writes.delete();
+      last_state_commit = LongintMin;
+      state_read_cycle = LongintMin;
+      staging_uncertain = 1'b0;
+      state_staging = 1'b0;
+      foreach (staging_care[i]) staging_care[i] = '1;
+      racy_reports = 0;
       foreach (staging[i]) staging[i] = '0;
       table_index = '0;
       irq_status = '0;
@@ -504,6 +550,7 @@ package ptg_model_pkg;
       foreach (verdict_count[i]) verdict_count[i] = '0;
       foreach (reports_by_kind[i]) reports_by_kind[i] = '0;
       reports_invalid = '0;
+      reports_unknown = '0;
       parity_count = '0;
     endfunction
 
@@ -573,9 +620,11 @@ package ptg_model_pkg;
         return RespOkay;
         RegTableControl: begin
           int table_id = int'(data[12:8]);
-          if (table_id >= TableFirstState) return RespSlverr;
-          if (int'(table_index) >= tables.entries(table_id)) return RespSlverr;
+          if (table_id >= NumTables) return RespSlverr;
+          if (int'(table_index) >= table_entries(table_id)) return RespSlverr;
+          if (data[0] && !host_writable(table_id)) return RespSlverr;
           if (init_state == 0) return RespSlverr;
+          if (table_id == TableAccountThrottle || table_id == TableSessionThrottle) return -1;
           if (init_state == 1) return -1;
           if (cycle - last_table_command <= TableAccessLimit + ShadowHoldCycles &&
               idle_seen < last_table_command)
@@ -584,6 +633,60 @@ package ptg_model_pkg;
         end
         default: return RespSlverr;
       endcase
+    endfunction
+
+    function int table_entries(int table_id);
+      case (table_id)
+        TableAccountExposure, TableAccountThrottle: return num_accounts;
+        TablePosition: return Ways * num_position_buckets;
+        TableOrderStore: return num_orders;
+        TableSessionThrottle: return NUM_SESSIONS;
+        TableBookIndex: return 2 * Ways * num_book_buckets;
+        TableScopeList: return num_orders + NUM_SESSIONS + num_accounts;
+        default: return tables.entries(table_id);
+      endcase
+    endfunction
+
+    static function bit host_writable(int table_id);
+      return table_id <= TablePosition;
+    endfunction
+
+    static function bit state_table(int table_id);
+      return table_id >= TableFirstState && table_id < NumTables;
+    endfunction
+
+    // kill state a message with its first beat in c0 uses
+    function bit kill_bit(int scope, int id, longint c0);
+      bit value = 1'b0;
+      foreach (kill_events[i])
+        if (kill_events[i].effective <= c0 && kill_events[i].scope == scope &&
+            (scope == KILL_GLOBAL || kill_events[i].id == id))
+          value = kill_events[i].set;
+      return value;
+    endfunction
+
+    function bit kill_latest(int scope, int id);
+      return kill_bit(scope, id, LongintMax);
+    endfunction
+
+    // events stay sorted by the first c0 they apply to, and on a tie a kill raised by a report
+    // comes after a write
+    function void kill_change(longint effective, int scope, int id, bit set, bit raised = 1'b0);
+      kill_event_t e = '{effective, scope, id, set, raised};
+      int at = kill_events.size();
+      if (scope == KILL_SESSION && id >= NUM_SESSIONS) return;
+      if (scope == KILL_ACCOUNT && id >= num_accounts) return;
+      if (scope > KILL_ACCOUNT) return;
+      if (kill_latest(scope, id) != set) irq_status[1] = 1'b1;
+      while (at > 0 && (kill_events[at-1].effective > effective ||
+                        (kill_events[at-1].effective == effective && kill_events[at-1].raised && !raised)))
+        at--;
+      kill_events.insert(at, e);
+    endfunction
+
+    function bit killed(longint c0, int session, bit account_known, int account);
+      if (kill_bit(KILL_GLOBAL, 0, c0) || kill_bit(KILL_SESSION, session, c0)) return 1'b1;
+      return account_known && kill_bit(KILL_ACCOUNT, account, c0);
     endfunction
 
     function string host_write(longint cycle, bit [11:0] address, bit [31:0] data,
@@ -621,6 +724,7 @@ package ptg_model_pkg;
         end
         RegTableIndex: table_index = data[19:0];
         RegAccountKillIndex: account_kill_index = data[15:0];
+        RegKillControl: kill_change(cycle + KillDelay, int'(data[2:1]), int'(data[31:16]), data[0]);
         RegTableControl: table_command(cycle, data);
         default: ;
       endcase
@@ -631,9 +735,34 @@ package ptg_model_pkg;
       int table_id = int'(data[12:8]);
       int index = int'(table_index);
       last_table_command = cycle;
-      if (data[0]) begin
+      foreach (staging_care[i]) staging_care[i] = '1;
+      staging_uncertain = 1'b0;
+      state_staging = 1'b0;
+      if (data[0] && state_table(table_id)) begin
+        host_state_write_t w;
+        w.accept = cycle;
+        w.table_id = table_id;
+        w.index = index;
+        w.image = staged_image();
+        w.bad = take_inject(table_id);
+        host_state_writes.push_back(w);
+      end else if (data[0]) begin
         int bank = ptg_tables::banked(table_id) ? tables.host_bank(cycle, 1'b0) : 0;
         tables.record(table_id, bank, index, cycle, staged_image(), take_inject(table_id));
+      end else if (state_table(table_id)) begin
+        image_t care;
+        bit bad;
+        image_t image = state_image(table_id, index, care, bad);
+        last_table_read = cycle;
+        last_read_bad = bad;
+        state_read_cycle = cycle;
+        state_staging = 1'b1;
+        staging_uncertain = last_state_commit >= cycle;
+        foreach (staging[i]) begin
+          staging[i] = image[32*i+:32];
+          staging_care[i] = care[32*i+:32];
+        end
+        if (bad) parity_event(table_id, index);
       end else begin
         version_t v = tables.host_entry(table_id, index, cycle, data[1]);
         image_t image = v.image;
@@ -683,10 +812,15 @@ package ptg_model_pkg;
         end
         care[31:5] = '1;
       end else if (address >= RegData0 && address < RegData0 + 4 * STAGING_WORDS) begin
-        if (idle_seen < last_table_read && cycle - last_table_read <= TableAccessLimit +
-            ShadowHoldCycles)
+        int word = (address - RegData0) / 4;
+        if ((idle_seen < last_table_read && cycle - last_table_read <= TableAccessLimit +
+             ShadowHoldCycles) || staging_uncertain || state_staging) begin
+          if (response == RespOkay) staging[word] = data;
           return "";
-        expected = staging[(address-RegData0)/4];
+        end
+        expected = staging[word];
+        care = staging_care[word];
+        if (response == RespOkay) staging[word] = data;
       end else if (address >= RegVerdictCount && address < RegKillControl) begin
         if (address < RegVerdictCount + 4 * NUM_REASONS || address == RegCancelsGenerated ||
             address == RegReportsInvalid || address == RegReportsUnknown ||
@@ -702,9 +836,21 @@ package ptg_model_pkg;
           RegIrqMask: expected = {29'b0, irq_mask};
           RegTableIndex: expected = {12'b0, table_index};
           RegAccountKillIndex: expected = {16'b0, account_kill_index};
-          RegSessionKillLow, RegSessionKillHigh, RegAccountKillState: expected = '0;
+          RegSessionKillLow, RegSessionKillHigh: begin
+            for (int b = 0; b < 32; b++)
+              expected[b] = kill_bit(KILL_SESSION, b + (address == RegSessionKillHigh ? 32 : 0), cycle);
+            if (kill_unsettled(cycle)) return "";
+          end
+          RegAccountKillState: begin
+            expected = {31'b0, kill_bit(KILL_ACCOUNT, int'(account_kill_index), cycle)};
+            if (kill_unsettled(cycle)) return "";
+          end
+          RegKillStatus: begin
+            expected = {31'b0, kill_bit(KILL_GLOBAL, 0, cycle)};
+            if (kill_unsettled(cycle)) return "";
+          end
           RegTableControl, RegKillControl: expected = '0;
-          RegIrqStatus, RegParityCount, RegParityLog, RegParityInject, RegKillStatus:
+          RegIrqStatus, RegParityCount, RegParityLog, RegParityInject:
           return "";
           default: begin
             expected = '0;
@@ -716,6 +862,125 @@ package ptg_model_pkg;
         return $sformatf("read 0x%03h in cycle %0d: data 0x%08h response %0d, expected 0x%08h (mask 0x%08h) response %0d",
                          address, cycle, data, response, expected, care, expected_response);
       return "";
+    endfunction
+
+    static function bit [31:0] link_word(book_link_t l);
+      return {15'b0, l.valid, 16'(l.slot)};
+    endfunction
+
+    static function bit [31:0] link_care(book_link_t l);
+      return l.valid ? 32'hffff_ffff : 32'hfffe_0000;
+    endfunction
+
+    // state entries in the staging layout, with the bits whose value the specification leaves open
+    function image_t state_image(int table_id, int index, output image_t care, output bit bad);
+      image_t image = '0;
+      care = '1;
+      bad = 1'b0;
+      case (table_id)
+        TableAccountExposure: begin
+          book_exposure_t e = book.exposure[index];
+          image[47:0] = e.quantity[0];
+          image[111:64] = e.quantity[1];
+          image[191:128] = e.notional[0];
+          image[255:192] = e.notional[1];
+          bad = e.bad;
+        end
+        TablePosition: begin
+          book_pair_t p = book.position[index];
+          image[0] = p.valid;
+          image[31:16] = p.account;
+          image[47:32] = p.instrument;
+          image[63:48] = p.live_count;
+          image[127:64] = p.net;
+          image[175:128] = p.open_sell;
+          bad = p.bad;
+        end
+        TableOrderStore: begin
+          book_order_t o = book.store[index];
+          image[0] = o.live;
+          image[1] = o.ended;
+          image[3:2] = 2'(o.side);
+          image[4] = o.pending;
+          image[13:8] = 6'(o.session);
+          image[31:16] = 16'(o.account);
+          image[47:32] = 16'(o.instrument);
+          image[127:64] = o.clordid;
+          image[159:128] = o.open_quantity;
+          image[223:160] = o.price;
+          image[287:224] = o.open_notional;
+          image[319:288] = o.pending_quantity;
+          image[383:320] = o.pending_price;
+          image[447:384] = o.pending_notional;
+          if (!o.live && !o.ended) care[447:2] = '0;
+          if (o.ended) care[447:128] = '0;
+          if (!o.pending) care[447:288] = '0;
+        end
+        TableBookIndex: begin
+          book_way_model_t w = book.index[index];
+          image[0] = w.valid;
+          image[13:8] = 6'(w.session);
+          image[31:16] = 16'(w.slot);
+          image[95:32] = w.clordid;
+          if (!w.valid) care[95:1] = '0;
+        end
+        TableScopeList: begin
+          if (index < num_orders) begin
+            image[31:0] = link_word(book.session_next[index]);
+            image[63:32] = link_word(book.session_prev[index]);
+            image[95:64] = link_word(book.account_next[index]);
+            image[127:96] = link_word(book.account_prev[index]);
+            care[31:0] = link_care(book.session_next[index]);
+            care[63:32] = link_care(book.session_prev[index]);
+            care[95:64] = link_care(book.account_next[index]);
+            care[127:96] = link_care(book.account_prev[index]);
+            if (!book.store[index].live) care[127:0] = '0;
+          end else if (index < num_orders + NUM_SESSIONS) begin
+            image[31:0] = link_word(book.session_head[index-num_orders]);
+            care[31:0] = link_care(book.session_head[index-num_orders]);
+          end else begin
+            image[31:0] = link_word(book.account_head[index-num_orders-NUM_SESSIONS]);
+            care[31:0] = link_care(book.account_head[index-num_orders-NUM_SESSIONS]);
+          end
+        end
+        default: care = '0;
+      endcase
+      return image;
+    endfunction
+
+    // a host write to the exposure or position table, in its commit cycle
+    function void host_state_commit(host_state_write_t w, longint cycle);
+      note_state_commit(cycle);
+      if (w.table_id == TableAccountExposure) begin
+        book.exposure[w.index].quantity[0] = w.image[47:0];
+        book.exposure[w.index].quantity[1] = w.image[111:64];
+        book.exposure[w.index].notional[0] = w.image[191:128];
+        book.exposure[w.index].notional[1] = w.image[255:192];
+        book.exposure[w.index].bad = w.bad;
+      end else begin
+        book.position[w.index].valid = w.image[0];
+        book.position[w.index].account = w.image[31:16];
+        book.position[w.index].instrument = w.image[47:32];
+        book.position[w.index].live_count = w.image[63:48];
+        book.position[w.index].net = w.image[127:64];
+        book.position[w.index].open_sell = w.image[175:128];
+        book.position[w.index].bad = w.bad;
+      end
+    endfunction
+
+    // a host read of a state table may or may not see commits while it is busy
+    function void note_state_commit(longint cycle);
+      last_state_commit = cycle;
+      if (cycle >= state_read_cycle && cycle <= state_read_cycle + TableAccessLimit)
+        staging_uncertain = 1'b1;
+    endfunction
+
+    // a read within a cycle of a kill taking effect may show either side
+    function bit kill_unsettled(longint cycle);
+      foreach (kill_events[i])
+        if (cycle >= kill_events[i].effective - 1 && cycle <= kill_events[i].effective + 1)
+          return 1'b1;
+      return 1'b0;
     endfunction
 
     // field extraction from the 64-byte window
@@ -833,13 +1098,14 @@ package ptg_model_pkg;
 
       if (!new_or_replace) begin
         if (!v.present[FIELD_CLORDID]) fails[REASON_FIELD] = 1'b1;
-        return fails | state.order_fails(v);
+        return fails | book_fails(v, 1'b0, 1'b0, account);
       end
 
       v.ref_read = 1'b1;
-      if (state.killed(v)) fails[REASON_KILLED] = 1'b1;
       account_ok = v.present[FIELD_ACCOUNT] && v.value[FIELD_ACCOUNT] < 64'(num_accounts);
       instrument_ok = v.present[FIELD_INSTRUMENT] && v.value[FIELD_INSTRUMENT] < 64'(num_instruments);
+      if (killed(m.c0, m.session, account_ok, int'(v.value[FIELD_ACCOUNT])))
+        fails[REASON_KILLED] = 1'b1;
       if (account_ok) begin
         account_entry = tables.message_entry(TableAccountConfig, int'(v.value[FIELD_ACCOUNT]), m.c0);
         account = decode_account(account_entry.image);
@@ -855,6 +1121,7 @@ package ptg_model_pkg;
         note_use(v, TableInstrumentConfig, int'(v.value[FIELD_INSTRUMENT]), instrument_entry.bad);
         note_use(v, TableReferencePrice, int'(v.value[FIELD_INSTRUMENT]), reference_entry.bad);
       end
+      fails |= book_fails(v, account_ok, instrument_ok, account);
 
       if (!(v.present[FIELD_ACCOUNT] && v.present[FIELD_INSTRUMENT] && v.present[FIELD_CLORDID] &&
             v.present[FIELD_SIDE] && v.present[FIELD_QUANTITY] && v.present[FIELD_PRICE]) ||
@@ -874,7 +1141,91 @@ package ptg_model_pkg;
         fails[REASON_COLLAR] = 1'b1;
       if (v.side == SIDE_SHORT && (!v.present[FIELD_LOCATE] || v.value[FIELD_LOCATE] == 0))
         fails[REASON_SHORT_LOCATE] = 1'b1;
-      return fails | state.order_fails(v);
+      return fails;
+    endfunction
+
+    // book, position and exposure checks, codes 16 to 23, with the state entries they read
+    function bit [31:0] book_fails(ptg_verdict v, bit account_ok, bit instrument_ok,
+                                   account_config_t config_entry);
+      bit [31:0] fails = '0;
+      int slot = -1;
+      bit live = 1'b0;
+      bit fields_ok;
+      int account;
+      int instrument;
+      int pair;
+      int bad_way;
+      bit [63:0] quantity;
+      bit [63:0] notional;
+      bit [63:0] increase_quantity;
+      bit [63:0] increase_notional;
+      int group;
+      if (!v.present[FIELD_CLORDID]) return fails;
+      slot = book.find_slot(v.session, v.value[FIELD_CLORDID]);
+      if (slot >= 0) live = book.store[slot].live;
+
+      case (v.kind)
+        ORDER_NEW: if (slot >= 0) fails[REASON_DUPLICATE] = 1'b1;
+        default: if (!live) fails[REASON_UNKNOWN_ORDER] = 1'b1;
+      endcase
+      if (v.kind == ORDER_CANCEL) return fails;
+
+      if (account_ok && instrument_ok) begin
+        account = int'(v.value[FIELD_ACCOUNT]);
+        instrument = int'(v.value[FIELD_INSTRUMENT]);
+        note_use(v, TableAccountExposure, account, book.exposure[account].bad);
+        if (book.position_bucket_bad(account, instrument, bad_way))
+          note_use(v, TablePosition, bad_way, 1'b1);
+      end
+      fields_ok = account_ok && instrument_ok && v.side >= 0 && v.present[FIELD_QUANTITY] &&
+          v.present[FIELD_PRICE] && v.value[FIELD_QUANTITY] != 0 &&
+          v.value[FIELD_QUANTITY] <= QuantityMax;
+
+      if (v.kind == ORDER_REPLACE && live) begin
+        book_order_t o = book.store[slot];
+        if (o.pending) fails[REASON_REPLACE_PENDING] = 1'b1;
+        if (!fields_ok || o.account != account || o.instrument != instrument || o.side != v.side)
+          fails[REASON_REPLACE_MISMATCH] = 1'b1;
+      end
+      if (v.kind == ORDER_NEW && !book.insert_possible(v.session, v.value[FIELD_CLORDID]))
+        fails[REASON_BOOK_FULL] = 1'b1;
+      if (!fields_ok) return fails;
+
+      pair = book.pair_index(account, instrument);
+      if (v.kind == ORDER_NEW && pair < 0 && book.free_pair_way(account, instrument) < 0)
+        fails[REASON_POSITION_FULL] = 1'b1;
+
+      // increase of the reservation
+      quantity = v.value[FIELD_QUANTITY];
+      notional = notional_of(quantity, v.price_ticks);
+      increase_quantity = quantity;
+      increase_notional = notional;
+      if (v.kind == ORDER_REPLACE) begin
+        if (!live) return fails;
+        increase_quantity = quantity > 64'(book.store[slot].open_quantity) ?
+            quantity - 64'(book.store[slot].open_quantity) : 64'h0;
+        increase_notional = notional > book.store[slot].open_notional ?
+            notional - book.store[slot].open_notional : 64'h0;
+      end
+
+      if (v.side == SIDE_SELL && increase_quantity > 0) begin
+        logic signed [127:0] room = 128'sd0;
+        if (pair >= 0)
+          room = signed'({{64{book.position[pair].net[63]}}, book.position[pair].net}) -
+              signed'(128'(book.position[pair].open_sell));
+        if (signed'(128'(increase_quantity)) > room) fails[REASON_SHORT_SELL] = 1'b1;
+      end
+
+      group = v.side == SIDE_BUY ? 0 : 1;
+      if (increase_quantity > 0 &&
+          128'(book.exposure[account].quantity[group]) + 128'(increase_quantity) >
+          128'(group == 0 ? config_entry.open_quantity_limit_buy : config_entry.open_quantity_limit_sell))
+        fails[REASON_EXPOSURE] = 1'b1;
+      if (increase_notional > 0 &&
+          128'(book.exposure[account].notional[group]) + 128'(increase_notional) >
+          128'(group == 0 ? config_entry.open_notional_limit_buy : config_entry.open_notional_limit_sell))
+        fails[REASON_EXPOSURE] = 1'b1;
+      return fails;
     endfunction
 
     static function reason_e lowest(bit [31:0] fails);
@@ -901,6 +1252,7 @@ package ptg_model_pkg;
       longint since;
 
       start_verdict(m, v);
+      v.commit = m.c0 + CommitOffset;
       tables.message_bank(m.c0, v.bank, since);
       session_entry = tables.message_entry(TableSessionConfig, m.session, m.c0);
       session = decode_session(session_entry.image);
@@ -925,12 +1277,28 @@ package ptg_model_pkg;
 
       verdict_count[v.reason]++;
       if (v.parity_event) parity_event(v.parity_table, v.parity_index);
-      state.order_commit(v);
+      if (v.reason == REASON_NONE) order_commit(v);
       build_records(v);
       messages++;
       return v;
     endfunction
 
+    // state changes of a released order, in its commit cycle
+    function void order_commit(ptg_verdict v);
+      int slot;
+      if (v.kind != ORDER_NEW && v.kind != ORDER_REPLACE) return;
+      note_state_commit(v.commit);
+      if (v.kind == ORDER_NEW) begin
+        book.insert(v.session, v.value[FIELD_CLORDID], int'(v.value[FIELD_ACCOUNT]),
+                    int'(v.value[FIELD_INSTRUMENT]), v.side, 32'(v.value[FIELD_QUANTITY]),
+                    v.price_ticks, v.commit);
+      end else begin
+        slot = book.find_slot(v.session, v.value[FIELD_CLORDID]);
+        book.replace(slot, 32'(v.value[FIELD_QUANTITY]), v.price_ticks, v.commit);
+      end
+    endfunction
+
+    // extraction and the invalid count, at the report's last beat
     function ptg_verdict evaluate_report(ptg_message m);
       ptg_verdict v = new();
       version_t session_entry;
@@ -966,11 +1334,54 @@ package ptg_model_pkg;
       v.reason = lowest(fails);
       v.report_valid = v.reason == REASON_NONE;
 
-      if (v.report_valid) reports_by_kind[v.kind]++;
-      else reports_invalid++;
+      if (!v.report_valid) reports_invalid++;
       if (v.parity_event) parity_event(v.parity_table, v.parity_index);
-      if (v.report_valid) state.report_commit(v);
       return v;
+    endfunction
+
+    // a report in its commit cycle
+    function void report_commit(ptg_verdict v, longint cycle);
+      int slot;
+      book_order_t o;
+      bit bad_exposure;
+      bit bad_position;
+      int bad_way;
+      v.commit = cycle;
+      note_state_commit(cycle);
+      if (!v.report_valid) return;
+      slot = book.find_slot(v.session, v.value[FIELD_CLORDID]);
+      if (slot >= 0) o = book.store[slot];
+      if (slot < 0 || (o.ended && v.kind != REPORT_REPLACE_ACK && v.kind != REPORT_REPLACE_REJ)) begin
+        v.unknown = 1'b1;
+        reports_unknown++;
+        reports_by_kind[v.kind]++;
+        return;
+      end
+
+      // entries a report uses once it applies to its order
+      bad_exposure = book.exposure[o.account].bad;
+      bad_position = book.position_bucket_bad(o.account, o.instrument, bad_way);
+      if (bad_exposure || bad_position) begin
+        reports_by_kind[v.kind]++;
+        reports_invalid++;
+        parity_event(bad_exposure ? TableAccountExposure : TablePosition,
+                     bad_exposure ? o.account : bad_way);
+        kill_change(cycle + ReportKillDelay + KillDelay, KILL_ACCOUNT, o.account, 1'b1, 1'b1);
+        return;
+      end
+      reports_by_kind[v.kind]++;
+
+      // the cases no exchange can produce, where the gate may also count the report as unknown
+      if (cycle - o.inserted < RaceWindow || (v.kind == REPORT_FILL && o.fast_ack)) begin
+        v.racy = 1'b1;
+        if (racy_reports == 0)
+          racy_first = $sformatf("report kind %0d session %0d clordid %016h committed in cycle %0d, order inserted in %0d",
+                                 v.kind, v.session, v.value[FIELD_CLORDID], cycle, o.inserted);
+        racy_reports++;
+      end
+      if (v.kind == REPORT_REPLACE_ACK && o.pending && !o.ended && cycle - o.replaced < RaceWindow)
+        book.store[slot].fast_ack = 1'b1;
+      book.report(slot, v.kind, v.value[FIELD_QUANTITY]);
     endfunction
 
     function void build_records(ptg_verdict v);

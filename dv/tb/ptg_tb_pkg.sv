@@ -76,6 +76,21 @@ package ptg_tb_pkg;
     longint finish;
   } interval_t;
 
+  // a report or a host state write waiting for its commit cycle
+  typedef struct {
+    longint            ready;
+    bit                report;
+    ptg_verdict        verdict;
+    host_state_write_t write;
+  } service_t;
+
+  // the exchange side of the testbench sees released messages and state commits
+  virtual class ptg_state_listener;
+    pure virtual function void egress_message(int session, byte_queue_t bytes, longint cycle);
+    pure virtual function void order_committed(ptg_verdict v);
+    pure virtual function void report_committed(ptg_verdict v);
+  endclass
+
   class ptg_log;
     static int errors = 0;
     static int shown = 0;
@@ -101,6 +116,7 @@ package ptg_tb_pkg;
     int keep_beat;
     bit [7:0] keep_value;
     int expect_reason;
+    bit state_allowed;
     string label;
     longint c0;
     bit [63:0] filler;
@@ -475,7 +491,8 @@ package ptg_tb_pkg;
       t = template_at(TableReportTemplate, index);
       value[FIELD_ACCOUNT] = 64'(pick_account(1'b0));
       value[FIELD_INSTRUMENT] = 64'(pick_instrument(1'b0));
-      value[FIELD_CLORDID] = recent[session].size() > 0 ? recent[session][0] : rng.next();
+      // a client order ID of its own, so that no report races an order of the traffic
+      value[FIELD_CLORDID] = rng.next();
       value[FIELD_SIDE] = 64'(t.side_buy);
       value[FIELD_QUANTITY] = 64'(rng.range(1, 500));
       if (rng.chance(5)) value[FIELD_QUANTITY] = rng.chance(50) ? 64'h0 : QuantityMax + 1;
@@ -504,6 +521,22 @@ package ptg_tb_pkg;
     ptg_model model;
     int num_instruments;
     int init_limit;
+    ptg_state_listener listener;
+
+    // commit order of state operations
+    service_t service[$];
+    bit order_commit_cycle[longint];
+    longint last_served;
+    longint last_report_sched;
+    bit have_report_sched;
+    int reports_committed;
+    int host_commits;
+    int worst_service_delay;
+    int report_stalls;
+    ptg_verdict committed_reports[$];
+    ptg_verdict committed_orders[$];
+    bit keep_commits;
+    byte_queue_t egress_bytes;
 
     ptg_message order_open;
     ptg_message order_waiting[$];
@@ -557,6 +590,7 @@ package ptg_tb_pkg;
     int audits;
     longint last_activity;
     int model_intent_mismatches;
+    int state_held;
     int reports_framing;
     int report_gap_cycles;
 
@@ -576,7 +610,9 @@ package ptg_tb_pkg;
     function new(ptg_model model, int num_instruments);
       this.model = model;
       this.num_instruments = num_instruments;
-      init_limit = 2 * (num_instruments > model.num_accounts ? num_instruments : model.num_accounts) + 64;
+      init_limit = 2 * (num_instruments > model.num_accounts ? num_instruments : model.num_accounts);
+      if (2 * model.num_orders > init_limit) init_limit = 2 * model.num_orders;
+      init_limit += 64;
       in_reset = 1'b1;
       flush();
     endfunction
@@ -602,6 +638,11 @@ package ptg_tb_pkg;
       ref_read_cycle.delete();
       ref_skip_cycle.delete();
       ref_host_windows.delete();
+      service.delete();
+      order_commit_cycle.delete();
+      last_served = LongintMin / 2;
+      have_report_sched = 1'b0;
+      egress_bytes.delete();
       init_seen = 1'b0;
       init_late_reported = 1'b0;
       egress_previous.reset = 1'b1;
@@ -621,6 +662,12 @@ package ptg_tb_pkg;
       foreach (reasons[i]) reasons[i] = 0;
       reports = 0;
       reports_invalid = 0;
+      reports_committed = 0;
+      host_commits = 0;
+      worst_service_delay = 0;
+      report_stalls = 0;
+      committed_reports.delete();
+      committed_orders.delete();
       reports_framing = 0;
       report_gap_cycles = 0;
       notices = 0;
@@ -673,6 +720,14 @@ package ptg_tb_pkg;
       last_activity = e.respond;
       if (e.write) begin
         text = model.host_write(e.accept, e.address, e.data, e.strobe, e.response);
+        while (model.host_state_writes.size() > 0) begin
+          service_t op;
+          op.write = model.host_state_writes.pop_front();
+          op.ready = op.write.accept + HostReady;
+          op.report = 1'b0;
+          op.verdict = null;
+          add_service(op);
+        end
         if ({e.address[11:2], 2'b00} == RegTableControl && e.response == RespOkay &&
             int'(e.data[12:8]) == TableReferencePrice)
           ref_host_windows.push_back(e.accept);
@@ -769,6 +824,7 @@ package ptg_tb_pkg;
         m.session = int'(s.user);
         m.c0 = s.cycle;
         m.time_ns = s.time_ns;
+        order_commit_cycle[s.cycle+CommitOffset] = 1'b1;
         last_first_beat = s.cycle;
         have_first_beat = 1'b1;
         last_activity = s.cycle;
@@ -780,6 +836,7 @@ package ptg_tb_pkg;
     function void report_sample(stream_sample_t s);
       if (in_reset) return;
       if (report_open != null && !s.valid) report_gap_cycles++;
+      if (s.valid && !s.ready && init_seen) report_stalls++;
       if (!(s.valid && s.ready)) return;
       last_activity = s.cycle;
       if (report_open == null) begin
@@ -793,6 +850,17 @@ package ptg_tb_pkg;
       if (add_beat(report_open, s)) begin
         ptg_verdict v = model.evaluate_report(report_open);
         ptg_stimulus intent = null;
+        service_t op;
+        longint sched = s.cycle;
+        if (have_report_sched && last_report_sched + ReportSpacing > sched)
+          sched = last_report_sched + ReportSpacing;
+        last_report_sched = sched;
+        have_report_sched = 1'b1;
+        v.ready = sched + ReportReady;
+        op.ready = v.ready;
+        op.report = 1'b1;
+        op.verdict = v;
+        add_service(op);
         while (report_stimuli.size() > 0 && report_stimuli[0].c0 < report_open.c0)
           void'(report_stimuli.pop_front());
         if (report_stimuli.size() > 0 && report_stimuli[0].c0 == report_open.c0)
@@ -876,6 +944,11 @@ package ptg_tb_pkg;
         if (s.cycle > present_cycle)
           stall_cover[stall_key(e.length, e.position, int'(s.cycle - present_cycle))]++;
         note_departure(e, s.cycle);
+        for (int j = 0; j < 8; j++) if (s.keep[j]) egress_bytes.push_back(s.data[8*j+:8]);
+        if (s.last) begin
+          if (listener != null) listener.egress_message(int'(s.user), egress_bytes, s.cycle);
+          egress_bytes.delete();
+        end
         released_beats++;
         if (e.last) egress_messages[e.session]++;
       end
@@ -1001,12 +1074,14 @@ package ptg_tb_pkg;
       ptg_stimulus s = null;
       while (stimuli.size() > 0 && stimuli[0].c0 < m.c0) void'(stimuli.pop_front());
       if (stimuli.size() > 0 && stimuli[0].c0 == m.c0) s = stimuli.pop_front();
-      if (s != null && s.expect_reason >= 0 && s.expect_reason != int'(v.reason)) begin
+      if (s != null && s.expect_reason >= 0 && s.expect_reason != int'(v.reason) &&
+          !(s.state_allowed && v.reason >= REASON_DUPLICATE)) begin
         model_intent_mismatches++;
         ptg_log::error($sformatf("model gives %s for '%s', the test intends %0d (%s)",
                                  v.describe(), s.label, s.expect_reason,
                                  reason_e'(s.expect_reason)));
       end
+      if (s != null && s.state_allowed && v.reason >= REASON_DUPLICATE) state_held++;
       by_time[v.time_ns] = v;
       ingress_messages[v.session]++;
       reasons[v.reason]++;
@@ -1029,6 +1104,66 @@ package ptg_tb_pkg;
         notice_expected.push_back(v);
       end
       if (model.audit_en) audit_expected.push_back(v);
+      if (listener != null) listener.order_committed(v);
+      if (keep_commits) committed_orders.push_back(v);
+    endfunction
+
+    // reports first on a tie of ready cycles
+    function void add_service(service_t op);
+      int at = service.size();
+      while (at > 0 && (service[at-1].ready > op.ready ||
+                        (service[at-1].ready == op.ready && op.report && !service[at-1].report)))
+        at--;
+      service.insert(at, op);
+    endfunction
+
+    // first cycle at or after ready that keeps 2 cycles from every order commit and from the
+    // previous served commit
+    function longint service_cycle(longint ready);
+      longint t = ready;
+      if (t < last_served + CommitGap) t = last_served + CommitGap;
+      while (order_commit_cycle.exists(t - 1) || order_commit_cycle.exists(t) ||
+             order_commit_cycle.exists(t + 1))
+        t++;
+      return t;
+    endfunction
+
+    // every operation that commits up to this cycle, in commit order
+    function void commit_through(longint cycle);
+      forever begin
+        longint order_next = order_waiting.size() > 0 ? order_waiting[0].c0 + CommitOffset : LongintMax;
+        longint service_next = service.size() > 0 ? service_cycle(service[0].ready) : LongintMax;
+        if (order_next <= service_next && order_next <= cycle) begin
+          ptg_message m = order_waiting.pop_front();
+          if (!(m.complete || m.fault))
+            ptg_log::error($sformatf("message with c0 %0d still open at its commit cycle", m.c0));
+          evaluate(m);
+        end else if (service_next <= cycle) begin
+          service_t op = service.pop_front();
+          last_served = service_next;
+          if (service_next - op.ready > worst_service_delay)
+            worst_service_delay = int'(service_next - op.ready);
+          if (op.report) begin
+            model.report_commit(op.verdict, service_next);
+            reports_committed++;
+            if (keep_commits) committed_reports.push_back(op.verdict);
+            if (listener != null) listener.report_committed(op.verdict);
+          end else begin
+            model.host_state_commit(op.write, service_next);
+            host_commits++;
+          end
+        end else begin
+          break;
+        end
+      end
+      if (order_commit_cycle.size() > 256) begin
+        longint first;
+        void'(order_commit_cycle.first(first));
+        while (first < cycle - 16) begin
+          order_commit_cycle.delete(first);
+          void'(order_commit_cycle.first(first));
+        end
+      end
     endfunction
 
     function bit in_host_window(longint cycle);
@@ -1040,12 +1175,7 @@ package ptg_tb_pkg;
 
     function void end_cycle(longint cycle);
       if (in_reset) return;
-      while (order_waiting.size() > 0) begin
-        ptg_message m = order_waiting[0];
-        if (!(m.complete || m.fault) || cycle < m.c0 + 20) break;
-        void'(order_waiting.pop_front());
-        evaluate(m);
-      end
+      commit_through(cycle);
 
       // a backlog runs from the first cycle that ends with a beat waiting past its time to the
       // first cycle that ends with none
@@ -1084,6 +1214,7 @@ package ptg_tb_pkg;
 
     function bit idle();
       return order_open == null && order_waiting.size() == 0 && report_open == null &&
+          service.size() == 0 &&
           egress_expected.size() == 0 && notice_expected.size() == 0 &&
           audit_expected.size() == 0 && notice_beats.size() == 0 && audit_beats.size() == 0;
     endfunction

@@ -2,6 +2,7 @@ package ptg_test_pkg;
   import ptg_pkg::*;
   import ptg_model_pkg::*;
   import ptg_tb_pkg::*;
+  import ptg_exchange_pkg::*;
 
   localparam int DrainLimit = 100000;
   localparam int ResetSearchLimit = 50000;
@@ -27,6 +28,9 @@ package ptg_test_pkg;
     ptg_sink_control egress;
     ptg_sink_control notices;
     ptg_sink_control audits;
+    ptg_exchange exchange;
+    bit exchange_running;
+    bit exchange_fill;
     string cases_dir;
     bit running;
     bit finished;
@@ -62,6 +66,8 @@ package ptg_test_pkg;
       egress = new(rng.next());
       notices = new(rng.next());
       audits = new(rng.next());
+      exchange = new(model, traffic, reports, rng.next());
+      sb.listener = exchange;
     endfunction
 
     // host accesses, each through the pin-level host model
@@ -261,6 +267,7 @@ package ptg_test_pkg;
         reg_check(RegVerdictCount + 12'(4 * r), model.verdict_count[r],
                   $sformatf("VERDICT_COUNT[%0d]", r));
       reg_check(RegReportsInvalid, model.reports_invalid, "REPORTS_INVALID");
+      reg_check(RegReportsUnknown, model.reports_unknown, "REPORTS_UNKNOWN");
       for (int k = 0; k < NUM_REPORT_KINDS; k++)
         reg_check(RegReportsByKind + 12'(4 * k), model.reports_by_kind[k],
                   $sformatf("REPORTS_BY_KIND[%0d]", k));
@@ -478,6 +485,49 @@ package ptg_test_pkg;
       @(posedge vif.clk);
     endtask
 
+    // the exchange runs beside the traffic, and fills the report port when asked to
+    task exchange_traffic();
+      while (exchange_running) begin
+        exchange.step(vif.cycle, 2);
+        if (exchange_fill && reports.queue.size() < 2) begin
+          int session = rng.below(64);
+          ptg_stimulus s = exchange.build('{0, session, rng.next(), rng.below(NUM_REPORT_KINDS),
+                                            64'(rng.range(1, 500)), 1'b1});
+          if (s != null) begin
+            reports.queue.push_back(s);
+            exchange.sent_unknown++;
+          end
+        end
+        @(posedge vif.clk);
+      end
+    endtask
+
+    task start_exchange(input bit fill);
+      exchange_running = 1'b1;
+      exchange_fill = fill;
+      fork
+        exchange_traffic();
+      join_none
+    endtask
+
+    // answers for everything still outstanding, except the share the exchange is told to forget,
+    // which leaves pending replaces and ended orders in the book
+    task stop_exchange(input int forget_percent = 0);
+      longint start = vif.cycle;
+      exchange.unsolicited_interval = 0;
+      exchange.unknown_percent = 0;
+      exchange_fill = 1'b0;
+      exchange.forget(forget_percent);
+      while ((!exchange.idle() || orders.busy() || reports.busy() || !sb.idle()) &&
+             vif.cycle - start < DrainLimit)
+        @(posedge vif.clk);
+      exchange_running = 1'b0;
+      @(posedge vif.clk);
+      if (!exchange.idle())
+        ptg_log::error($sformatf("exchange still holds %0d reports after %0d cycles",
+                                 exchange.schedule.size(), DrainLimit));
+    endtask
+
     task send(input ptg_stimulus s, input int depth = 4);
       while (orders.queue.size() >= depth) @(posedge vif.clk);
       orders.queue.push_back(s);
@@ -485,16 +535,17 @@ package ptg_test_pkg;
 
     // a valid order that every stateless check passes, for the directed tests
     function ptg_stimulus clean_order(int session, int kind, int length, int instrument,
-                                      int account);
+                                      int account, bit [63:0] clordid = 0);
       template_t t = traffic.template_at(TableOrderTemplate, traffic.find_template(
           TableOrderTemplate, traffic.session_layout(session), kind));
       longint scale = t.price_scale == 0 ? 1 : longint'(t.price_scale);
       bit [63:0] ticks = traffic.reference_ticks(instrument);
-      return priced_order(session, kind, length, instrument, account, 64'(signed'(ticks) / scale));
+      return priced_order(session, kind, length, instrument, account, 64'(signed'(ticks) / scale),
+                          clordid);
     endfunction
 
     function ptg_stimulus priced_order(int session, int kind, int length, int instrument,
-                                       int account, bit [63:0] wire_price);
+                                       int account, bit [63:0] wire_price, bit [63:0] clordid = 0);
       ptg_stimulus s = new(session);
       int layout = traffic.session_layout(session);
       int index = traffic.find_template(TableOrderTemplate, layout, kind);
@@ -502,7 +553,7 @@ package ptg_test_pkg;
       bit [63:0] value[8];
       value[FIELD_ACCOUNT] = 64'(account);
       value[FIELD_INSTRUMENT] = 64'(instrument);
-      value[FIELD_CLORDID] = rng.next();
+      value[FIELD_CLORDID] = clordid == 0 ? rng.next() : clordid;
       value[FIELD_SIDE] = 64'(t.side_buy);
       value[FIELD_QUANTITY] = 64'(rng.range(1, 100));
       value[FIELD_PRICE] = wire_price;
@@ -591,7 +642,10 @@ package ptg_test_pkg;
         longint distance = prices[k] > center ? prices[k] - center : center - prices[k];
         ptg_stimulus s = priced_order(session, ORDER_NEW, 48, collar_instruments[which],
                                       collar_account, 64'(prices[k]));
+        // an order inside the collar may still meet the account's open notional limit, because
+        // several saturated notionals of these prices exceed it
         s.expect_reason = distance <= margin ? REASON_NONE : REASON_COLLAR;
+        s.state_allowed = distance <= margin;
         s.label = $sformatf("collar boundary, reference %0d margin %0d price %0d", center,
                             margin, prices[k]);
         send(s);
@@ -646,8 +700,8 @@ package ptg_test_pkg;
       stop_background();
       while (config_busy) @(posedge vif.clk);
       drain();
-      $display("collar boundary orders: %0d on %0d instruments, orders with a valid side code below a non-zero high byte: %0d",
-               collar_orders, collar_instruments.size(), traffic.wide_side_orders);
+      $display("collar boundary orders: %0d on %0d instruments (%0d inside the collar held by a book or exposure check), orders with a valid side code below a non-zero high byte: %0d",
+               collar_orders, collar_instruments.size(), sb.state_held, traffic.wide_side_orders);
       check_counters();
     endtask
 
@@ -660,17 +714,31 @@ package ptg_test_pkg;
       traffic.report_gap_percent = 0;
       traffic.report_back_to_back_percent = 100;
       sb.clear_statistics();
-      start_background(64, 0);
+
+      // the exchange answers every order and fills the report port with reports for unknown orders
+      exchange.min_delay = 1;
+      exchange.max_delay = 100;
+      background = 1'b1;
+      fork
+        reference_traffic(0);
+      join_none
+      start_exchange(1'b1);
       for (int r = 0; r < rounds; r++)
+        // sixteen pairs only, so that no position bucket fills
         for (int s = 0; s < 64; s++) begin
-          ptg_stimulus order = clean_order(s, ORDER_NEW, 48,
-                                           instrument_pool[rng.below(instrument_pool.size())],
-                                           account_pool[rng.below(account_pool.size())]);
+          ptg_stimulus order = clean_order(s, ORDER_NEW, 48, instrument_pool[rng.below(4)],
+                                           account_pool[rng.below(4)]);
           order.expect_reason = REASON_NONE;
           send(order, 8);
         end
       stop_background();
+      stop_exchange();
       drain();
+      $display("%s", exchange.summary());
+      $display("reports %0d (%0d for unknown orders), report cycles with tvalid high and tready low %0d",
+               sb.reports, model.reports_unknown, sb.report_stalls);
+      if (sb.report_stalls != 0)
+        ptg_log::error($sformatf("%0d report cycles back-pressured", sb.report_stalls));
       $display("released beats %0d, added latency per beat (cycles:beats):", sb.released_beats);
       foreach (sb.latency[l]) $display("  latency %0d: %0d beats", l, sb.latency[l]);
       $display("ingress cycles with tvalid high and tready low at a message boundary: %0d",
@@ -696,7 +764,16 @@ package ptg_test_pkg;
           int type_end = int'(t.type_offset) + int'(t.type_width_m1) + 1;
           int fields_end = ptg_builder::fields_end(t);
           for (int cut = 1; cut <= nominal; cut++) begin
-            ptg_stimulus s = clean_order(session, kind, nominal, instrument_pool[0], account_pool[0]);
+            bit [63:0] clordid = rng.next();
+            ptg_stimulus s = clean_order(session, kind, nominal, instrument_pool[0], account_pool[0],
+                                         clordid);
+            if (kind != ORDER_NEW && cut == nominal) begin
+              ptg_stimulus live = clean_order(session, ORDER_NEW, 48, instrument_pool[0],
+                                              account_pool[0], clordid);
+              live.expect_reason = REASON_NONE;
+              live.label = $sformatf("layout %0d order for the uncut kind %0d", layout, kind);
+              send(live);
+            end
             while (s.bytes.size() > cut) void'(s.bytes.pop_back());
             if (cut < type_end) s.expect_reason = REASON_TEMPLATE;
             else if (cut < fields_end) s.expect_reason = REASON_TRUNCATED;
@@ -892,10 +969,10 @@ package ptg_test_pkg;
         stall.cycles = holds[i];
         egress.stalls.push_back(stall);
       end
+      // sixteen pairs only, so that no position bucket fills
       for (int m = 0; m < total; m++) begin
-        ptg_stimulus order = clean_order(m % 64, ORDER_NEW, 48,
-                                         instrument_pool[rng.below(instrument_pool.size())],
-                                         account_pool[rng.below(account_pool.size())]);
+        ptg_stimulus order = clean_order(m % 64, ORDER_NEW, 48, instrument_pool[rng.below(4)],
+                                         account_pool[rng.below(4)]);
         order.expect_reason = REASON_NONE;
         send(order, 8);
       end
@@ -1086,11 +1163,20 @@ package ptg_test_pkg;
 
       for (int w = 0; w < 8; w++)
         words.push_back(template_word(traffic.template_at(TableOrderTemplate, template_index), w));
-      parity_case(TableOrderTemplate, template_index,
-                  clean_order(session, ORDER_NEW, 48, instrument, account),
-                  clean_order(session, ORDER_CANCEL, traffic.template_at(TableOrderTemplate,
-                      traffic.find_template(TableOrderTemplate, layout, ORDER_CANCEL)).min_length,
-                      instrument, account), words);
+
+      // the cancel that passes needs a live order, placed before the template goes bad
+      begin
+        bit [63:0] clordid = rng.next();
+        ptg_stimulus live = clean_order(session, ORDER_NEW, 48, instrument, account, clordid);
+        live.expect_reason = REASON_NONE;
+        send(live);
+        drain();
+        parity_case(TableOrderTemplate, template_index,
+                    clean_order(session, ORDER_NEW, 48, instrument, account),
+                    clean_order(session, ORDER_CANCEL, traffic.template_at(TableOrderTemplate,
+                        traffic.find_template(TableOrderTemplate, layout, ORDER_CANCEL)).min_length,
+                        instrument, account, clordid), words);
+      end
 
       words = '{{29'b0, 2'(layout), 1'b1}, 32'h0, 32'h0};
       parity_case(TableSessionConfig, session, clean_order(session, ORDER_NEW, 48, instrument, account),
@@ -1568,12 +1654,16 @@ package ptg_test_pkg;
       reg_write(RegTableIndex, 32'(num_instruments));
       reg_write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, RespSlverr);
       reg_write(RegTableIndex, 32'h0);
-      reg_write(RegTableControl, {19'b0, 5'(TableFirstState), 8'h00}, RespSlverr);
+      reg_write(RegTableControl, {19'b0, 5'(TableOrderStore), 8'h01}, RespSlverr);
       reg_write(RegTableControl, {19'b0, 5'd20, 8'h00}, RespSlverr);
       reg_write(RegControl, 32'h1);
       foreach (write_only[i]) read(write_only[i], data, response);
     endtask
 
+
+    virtual task run_state(input string name, output bit found);
+      found = 1'b0;
+    endtask
 
     // the runner starts each test in its own directory below the repository
     task find_cases();
@@ -1611,7 +1701,11 @@ package ptg_test_pkg;
         "parity": test_parity();
         "reset": test_reset();
         "features_off": test_random(1200);
-        default: ptg_log::error($sformatf("unknown test %s", name));
+        default: begin
+          bit found;
+          run_state(name, found);
+          if (!found) ptg_log::error($sformatf("unknown test %s", name));
+        end
       endcase
       drain();
       sb.final_check();

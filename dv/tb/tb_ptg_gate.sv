@@ -3,6 +3,7 @@ module tb_ptg_gate
   import ptg_model_pkg::*;
   import ptg_tb_pkg::*;
   import ptg_test_pkg::*;
+  import ptg_state_test_pkg::*;
 #(
     parameter bit MASS_CANCEL_EN       = 1'b1,
     parameter bit AUDIT_EN             = 1'b1,
@@ -295,7 +296,7 @@ module tb_ptg_gate
 
   ptg_model model;
   ptg_scoreboard sb;
-  ptg_tests tests;
+  ptg_state_tests tests;
 
   // every port sample of a cycle goes to the scoreboard half a cycle later, in a fixed order
   always @(negedge clk) begin
@@ -389,10 +390,12 @@ module tb_ptg_gate
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 3_000_000;
+    void'($value$plusargs("ERROR_LIMIT=%d", ptg_log::limit));
     $display("test %s seed %0d, %0d accounts, %0d instruments, features %b%b%b", test_name, seed,
              NUM_ACCOUNTS, NUM_INSTRUMENTS, MASS_CANCEL_EN, AUDIT_EN, RATIO_EN);
     time_base = {16'h0017, 16'(seed * 977), 32'h0};
-    model = new(NUM_ACCOUNTS, NUM_INSTRUMENTS, NUM_ORDERS, MASS_CANCEL_EN, AUDIT_EN, RATIO_EN);
+    model = new(NUM_ACCOUNTS, NUM_INSTRUMENTS, NUM_ORDERS, MASS_CANCEL_EN, AUDIT_EN, RATIO_EN,
+                NUM_POSITION_BUCKETS, NUM_BOOK_BUCKETS);
     sb = new(model, NUM_INSTRUMENTS);
     tests = new(tb_if, model, sb, seed);
     void'($value$plusargs("CASES=%s", tests.cases_dir));
