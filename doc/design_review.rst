@@ -37,8 +37,9 @@ known issues of the README.
      - A two-cycle commit window in which an operation's C0 takes the previous operation's
        registered candidates selected by its verdict. Reports and host state writes are served in
        order, each at the first cycle 2 away from every other commit.
-     - Not built yet. Planned: random run with orders at 6, 7 and 8 cycle spacing and reports at
-       full rate asserting a bounded report queue, and a host position write under full load.
+     - ``gate_report_load`` (orders at 6, 7 and 8 cycle spacing, reports at full rate, a host
+       position write under that load), the sequencer's queue and wait assertions, and the
+       sequencer unit test.
    * - DR3
      - Session 9 is killed with mass cancel while 63 sessions keep the egress full. No message
        boundary ever finds no released beat waiting, so no cancel goes out.
@@ -60,8 +61,8 @@ known issues of the README.
      - high
      - Orders live in 65,536 slots from a free list, indexed by a two-choice table of 2 x 8,192
        buckets of eight ways.
-     - Not built yet. Planned: fill the book with 65,536 random keys and report the BOOK_FULL count
-       with the model agreeing on every verdict.
+     - ``gate_book_full`` (``make book-full``): 65,536 new orders with random keys at default
+       sizes, every verdict equal to the model.
    * - DR6
      - A replace ack commits and a partial fill of the same order 6 cycles later releases at the old
        price from its prefetch. A replace committing 3 cycles after a fill computes its increase
@@ -69,8 +70,8 @@ known issues of the README.
      - high
      - A fill computes both notionals before C0 and selects one in C1. A replace's increase is
        formed in the window from forwarded values.
-     - Not built yet. Planned: replace ack then fill 2 to 8 cycles later, fill then replace 2 to 8
-       cycles later, and a fill for an order whose replace is in flight.
+     - ``gate_replace_ack_fill`` (replace ack then fill 2 to 8 cycles later) and
+       ``gate_fill_replace_race`` (fill 2 to 8 cycles before and after a replace in flight).
    * - DR7
      - A kill with mass cancel is written in cycle 1000. An order of that scope with c0 = 1003 is
        released and inserted at 1028, after the walker passed it, or its cancel leaves before it.
@@ -84,15 +85,15 @@ known issues of the README.
        releases a decrease at send, and the gate under-reserves from then on.
      - high
      - At most one replace pending per order. A second is rejected with REPLACE_PENDING.
-     - Not built yet. Planned: a second replace before and after the first one's ack.
+     - ``gate_replace_pending`` (a second replace before and after the first one's ack).
    * - DR9
      - A pair is bought and fully filled, then sold and fully filled. The live count never drops on
        a fill to zero, so the flat pair is never freed and its bucket fills with dead entries.
      - medium
      - Every delete of a book entry decrements the pair's live count, and a flat entry is freed in
        that commit.
-     - Not built yet. Planned: repeated full fills on pairs of one bucket, then a new pair in it is
-       accepted, with live counts read back.
+     - ``gate_position_live_counts`` (repeated full fills on pairs of one bucket, live counts read
+       back) and ``gate_position_full`` (a full bucket, then freed by full fills and accepted).
    * - R1
      - Sessions 0 to 31 use layout A and 32 to 63 layout B, but the active bank holds one cancel
        image and one cancel template. A global mass cancel builds every cancel in layout A, so the
@@ -118,7 +119,7 @@ known issues of the README.
      - An order that ends with a replace pending keeps its key, marked ended and with zero
        reservation, until the replace is acknowledged or rejected. Reuse of the ID is rejected as a
        duplicate until then.
-     - Not built yet. Planned: the case above as a directed test.
+     - ``gate_ended_pending_duplicate`` (the case above), and the book unit test.
    * - R4
      - Session 0 with 60,000 live orders is being cancelled when the host kills accounts one by one
        with mass cancel. A bounded request queue either delays the kill write or drops the request.
@@ -142,3 +143,102 @@ known issues of the README.
      - Cancel k of a pass is due at the pass start + 8k, and due cancels take the next boundary
        ahead of released messages, back to back when overdue.
      - Not built yet. Planned: mass cancel under full load measuring the interval.
+
+Review of the state-core plan
+-----------------------------
+
+The state-core plan (the state sections of the interface specification and the state-core design
+document) was reviewed in the same way before its RTL was written. The faults below were shown with
+failing cases and fixed in the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 33 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - A fill commits 3 cycles before an order on the same account. Its apply arrives in the cycle
+       before the order's C0, after the order's prefetch was corrected, so the order sees the
+       exposure before the fill.
+     - high
+     - The last correction stage before C0 takes the candidates of an operation 3 cycles earlier
+       under that cycle's apply, as C0 does for the one 2 cycles earlier.
+     - Exposure and book unit tests (every distance from 2 to 8 on one account, pair and key),
+       ``gate_report_order_spacing``, ``gate_same_key_spacing``.
+   * - S2
+     - 65,536 live orders on one pair take a 16-bit live count to zero while the net position is
+       zero, and the pair is freed with every order live.
+     - high
+     - The live count is kept modulo 2^16 and a pair is freed only in a commit that ends one of its
+       orders.
+     - Exposure unit test (freeing only with an ending order). The wrap itself is not tested.
+   * - S3
+     - An unlink reads a bad link and writes its neighbours with good parity, so a later pass meets
+       no error and misses an order in scope.
+     - high
+     - A list parity event marks the lists untrusted until reset, and every later pass scans the
+       order store.
+     - Scope-list unit test (the sticky flag). The walker that uses it is not built.
+   * - S4
+     - A report's key is deleted and reinserted by a new order between the report's prefetch and
+       its commit, and the report is applied to the old order's account.
+     - high
+     - The book counts such a report as unknown, as the specification allows for a report that
+       races its own order, and exposure and position assert that the account and pair match.
+     - Book unit test, assertions in the exposure and position checkers.
+   * - S5
+     - A fill on an order with a pending replace chains a subtract and a compare after the apply
+       multiplexer in the book's C0, about 3.9 ns.
+     - medium
+     - The compare is formed by the sign of a carry-save difference beside the subtract, and the
+       candidate side is computed a cycle earlier, so C0 only selects.
+     - No timing run yet (known issues).
+   * - S6
+     - A host write with injected parity is forwarded to an order 2 cycles later without its parity
+       error, and a repairing write leaves a stale one.
+     - medium
+     - Candidates and history entries carry the parity state with the data.
+     - Exposure unit test (injected and repairing writes 2, 3 and 6 cycles before an order),
+       ``gate_state_parity``.
+   * - S7
+     - A replace ack of an ended order with its pending bit still set reserves the pending values
+       for an order being deleted.
+     - medium
+     - A reply to an ended order has old and new reservation zero and only deletes it.
+     - ``gate_ended_pending_duplicate``, book unit test.
+   * - S8
+     - With an all-ones notional limit a 64-bit exposure sum wraps and releases an order.
+     - medium
+     - The exposure compare is exact.
+     - Exposure unit test (open values next to the wrap under all-ones limits).
+   * - S9
+     - An order for account 4105 with account 9 killed could read account 9's kill bit.
+     - medium
+     - The account kill counts only with ``ACCOUNT`` present and in range.
+     - Checks unit test, ``gate_kill_timing``.
+   * - S10
+     - A report-raised kill and a host clear of the same bit take effect in one cycle.
+     - medium
+     - The write is applied first and the raise last.
+     - Assertion in the kill checker and a directed case in the control unit test.
+   * - S11
+     - A free-list word flips and a new order overwrites a live order's slot.
+     - medium
+     - Free-list entries carry parity, and a bad entry is dropped and logged as table 14.
+     - The book designer's directed test only. Not injected at the top level.
+   * - S12
+     - Two parity events in one cycle leave the count and the logged table open.
+     - medium
+     - Every event counts, and the logged one is chosen by a fixed order of sources.
+     - Control unit test.
+   * - S13
+     - Parity injection reaches only host-writable tables, so errors in the book, the lists and the
+       free list cannot be made at the ports.
+     - low
+     - None. Unit tests force those errors in the RAM models.
+     - Book and scope-list unit tests.
+
