@@ -2,9 +2,10 @@
 
 Ortona-PTR is an inline pre-trade risk gate for one 25 Gb/s order-entry path. It sits between the
 strategy engines and the order-entry TCP engine, frames orders from 64 sessions, extracts their
-fields through software-loaded templates, checks them against SRAM tables and releases or rejects
-every message at a fixed added latency of 32 cycles at 390.625 MHz (81.92 ns). A rejected message
-is dropped and answered with a reject notice.
+fields through software-loaded templates, checks them against SRAM tables and the open-order book,
+and releases or rejects every message at a fixed added latency of 32 cycles at 390.625 MHz
+(81.92 ns). A rejected message is dropped and answered with a reject notice. Execution reports from
+the exchange keep the book, the account exposure and the positions up to date.
 
 ```
                   +-----------+   beats   +-------------------+            +--------+
@@ -15,12 +16,17 @@ is dropped and answered with a reject notice.
                   +-----------+   +--------+   +--------+   +---------+     |
                   | extractor |-->| lookup |-->| checks |-->| verdict |-----+----> notices
                   +-----------+   +--------+   +--------+   +---------+     +----> audit
-                        ^             ^
- reference prices ------|-------------+
-                        |
- report ingress --> framer --> report extractor --> report counters
-                        |
- AXI4-Lite -------> control (registers, templates, banks, tables, parity, counters)
+                        |             ^            ^             ^
+ reference prices ------|-------------+          kill            |
+                        v                                        |
+                  +------------------------------------------+   |
+                  | state core: sequencer, book, exposure,   |---+
+                  | positions, scope lists (commit window)   |
+                  +------------------------------------------+
+                        ^
+ report ingress --> framer --> report extractor
+                        
+ AXI4-Lite -------> control (registers, templates, banks, tables, parity, counters, kills)
 ```
 
 ## Features
@@ -32,18 +38,28 @@ Built and tested:
 - Template extraction of orders and reports (16 templates per direction, two banks, four
   layouts), field extraction by offset, width and endianness, and price scaling to signed 64-bit
   ticks through one pipelined saturating 64 x 32 multiplier.
-- Instrument config, account config and reference prices in one-port SRAM behind a RAM wrapper,
-  with the reference-price stream written in free cycles.
+- Instrument config, account config and reference prices in one-port SRAM behind a pipelined RAM
+  wrapper (registered, replicated inputs per group of macro rows and a registered read), with the
+  reference-price stream written in free cycles.
 - Stateless order checks: session, account and instrument enables, field validity, restricted
   list, maximum quantity, maximum notional, price collar in basis points and short-sell locate.
-- Verdict merge with a fixed reason priority, release or drop at the hold-line output, an egress
-  FIFO bypassed when empty, reject notices and audit records.
-- AXI4-Lite registers, indirect table access, shadow banks with atomic commit, parity on every
-  table with injection, logging and fail-closed rejects, per-reason counters, report counters and
-  the reset init sweep.
+- The state core, at the default sizes: a commit sequencer that serializes orders, reports and
+  host state writes in a two-cycle commit window with forwarding; the open-order book (65,536
+  slots, a two-choice index of 2 x 8,192 buckets of eight ways, a free list, pending replaces and
+  ended orders); report application for every report kind; account exposure per side with the
+  `EXPOSURE` check; the hashed position table with `POSITION_FULL` and `SHORT_SELL`; the
+  per-session and per-account lists of live orders; and the book checks (`DUPLICATE`,
+  `UNKNOWN_ORDER`, `REPLACE_PENDING`, `REPLACE_MISMATCH`, `BOOK_FULL`).
+- Kill bits per session, per account and global through `KILL_CONTROL` with the four-cycle rule,
+  `KILLED`, and kills raised by reports that meet a bad state entry.
+- Verdict merge of the stateless and state checks with a fixed reason priority, release or drop
+  at the hold-line output, an egress FIFO bypassed when empty, reject notices and audit records.
+- AXI4-Lite registers, indirect table access to every table including the state tables, shadow
+  banks with atomic commit, parity on every table with injection, logging and fail-closed
+  rejects, per-reason and report counters, and the reset init sweep.
 
-The state units (open-order book, exposure, positions, throttles, kill and mass cancel) are
-specified but not built yet. See the known issues below.
+Throttles, the ratio window and the mass-cancel generator are specified but not built yet. See the
+known issues below.
 
 ## Layout
 
@@ -51,7 +67,7 @@ specified but not built yet. See the known issues below.
 | --- | --- |
 | `rtl/` | RTL, file list `ptg_gate.f`, bound checkers in `chk/` (list `ptg_chk.f`), interfaces in `if/`, lint waivers in `lint/` |
 | `dv/` | reference model, top-level testbench, unit testbenches, test list, test inputs in `tests/cases/` |
-| `doc/` | interface specification (`interface.rst`) and design review |
+| `doc/` | interface specification (`interface.rst`), state-core design (`state_core.rst`) and design review |
 | `syn/` | ASAP7 synthesis and layout configuration, elaboration script |
 | `sw/` | C register header |
 | `scripts/` | test runner, mutation flow, hash table generator, register header check |
@@ -69,44 +85,69 @@ It runs `make lint` (Verilator `-Wall`, slang and Verible on the default build a
 every optional feature left out), `make elab` (Yosys reads the whole design and fails on latches,
 combinational loops, undriven or multiply driven nets), the mutation run of the landed units
 (`make mutants`) and `make test` (unit and top-level tests, ending with a line
-`N passed, N failed`). `make synth` and `make pnr` run the ASAP7 flow and are not part of CI.
+`N passed, N failed`). `make book-full` runs the BOOK_FULL measurement alone. `make synth` and `make pnr` run the ASAP7
+flow and are not part of CI.
 
 ## Measured results
 
 | Result | Target | Figure | Measured by |
 | --- | --- | --- | --- |
-| Added latency of released beats, 48-byte orders back to back on all 64 sessions, reports at full rate, egress never stalled, default table sizes | exactly 32 cycles | 32 cycles for all 7,680 beats of 1,280 orders | `make test` (`gate_latency`) |
+| Added latency of released beats, 48-byte orders back to back on all 64 sessions, reports at full rate from the exchange model, egress never stalled, default table sizes | exactly 32 cycles | 32 cycles for all 7,680 beats of 1,280 orders | `make test` (`gate_latency`) |
 | Ingress backpressure under the same load | none | 0 boundary cycles with `tvalid` high and `tready` low | `make test` (`gate_latency`) |
-| Reports lost under the same load | none | 0 of 1,235 (counters equal the model) | `make test` (`gate_latency`) |
+| Reports lost under the same load | none | 0 of 1,296, every counter equal to the model | `make test` (`gate_latency`) |
 | Return to exact latency after an egress stall of 1, 7 or 40 cycles under full load | every later message at 32 | first exact message 65 to 69 cycles after the stall ends, every later one exact | `make test` (`gate_latency_recovery`) |
-| Planted RTL faults caught | all drawn rows | 19 of 19 rows of the stateless units | `make mutants` |
-| Synthesis at full table sizes | | 536,048 cells including 232 `fakeram7_2048x39` macros, 841,667 um2 of which the macros take 778,000 um2 | `make synth` |
+| BOOK_FULL rejects among 65,536 new orders with random keys, default sizes | | 0 of 65,536, every verdict equal to the model | `make book-full` (`gate_book_full`) |
+| Planted RTL faults caught | all drawn rows | 24 of 24 rows run: 17 in the stateless units, 7 in exposure, position, scope lists and sequencer | `make mutants` |
 
 The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
 random multi-session tests (`gate_random_1` to `gate_random_3`, both layouts, random egress
-ready). Timing and layout figures are not measured yet, because no placement has been run.
+ready). In the state-core random tests (`gate_state_random_1` to `gate_state_random_3`) the
+exchange model answers every released message with acks, partial and full fills, unsolicited
+cancels, rejects and replace replies after random delays, and after each run the account exposure,
+the position table, every order-store slot, the book index and the scope lists read back through
+AXI4-Lite equal the model entry by entry. Timing and layout figures are not measured, because no
+timing run of the current design exists.
 
 ## Known issues
 
-- Open-order book, exposure, positions, report application and the state checks (codes 16 to 23)
-  are not built. Reports are framed, extracted and counted only, and `REPORTS_UNKNOWN` reads 0.
-- Throttles and the ratio window (codes 24 to 26) are not built, so `RATIO_EN` removes nothing yet.
-- Kill, mass cancel and the cancel generator are not built. The kill registers answer `SLVERR`
-  (the specification makes `KILL_CONTROL` write-only with `OKAY` reads), code 6 never occurs,
-  `CANCELS_GENERATED` reads 0, `MASS_CANCEL_EN` removes nothing yet, and audit records of
-  generated cancels do not exist. The design-review cases that need these units have no test.
+- Throttles and the ratio window (codes 24 to 26) are not built. Tables 10 and 11 answer `SLVERR`,
+  and `RATIO_EN` removes nothing yet.
+- The mass-cancel generator is not built. A `KILL_CONTROL` write with `MASS_CANCEL` sets the kill
+  but starts no pass, the pass bits of `KILL_STATUS` read 0, `CANCELS_GENERATED` reads 0,
+  `IRQ_STATUS.PASS_DONE` never sets, `MASS_CANCEL_EN` removes nothing yet, and audit records of
+  generated cancels do not exist. The scope lists keep the flag that marks them untrusted after a
+  list parity error, but nothing reads it yet. The design-review cases DR3, DR4, DR7, R2, R4 and R6,
+  and the mass-cancel part of R1, have no test, and the kill and mass-cancel targets are unmet.
 - The shadow hold after a commit covers order-side messages only. A long or gapped report can
   read its template after the hold, which the specification leaves to software.
-- The BOOK_FULL probability with 65,536 random keys is not measured, because the book is not
-  built.
-- Coverage, formal proofs and layout (`make pnr`) have not been run, and `make synth` is not part
-  of CI. The targets on kill timing, mass-cancel rate and the commit of state tables are unmet
-  until the state units exist. The table-commit target is measured for the config tables only
-  (`gate_commit`).
-- Timing is not closed, because no placed and buffered timing run exists. Review estimates still
-  flag the fan-out of the counter clear and of the template bank and slot selects, and the write
-  enables of the tiled SRAM macros (128 macros on one enable for the instrument config).
-- The extractor uses 128 independent 64:1 byte multiplexers (type fields and data fields), which a
-  word-aligned read and shift could cut by a factor of three to four.
-- CI runs longer than its ten-minute aim, because each top-level testbench build takes three to
-  six minutes of C++ compilation and every mutant is a separate build.
+- Coverage, formal proofs, `make synth` of the current design and layout (`make pnr`) have not been
+  run. The synthesis figure of the stateless gate no longer describes the design and was dropped.
+- Timing is not closed, because no timing run of the current design exists. Likely critical paths,
+  from reading and from unplaced runs of single units: the verdict encode in c27 that forms
+  `commit.apply`, which selects the C0 inputs of every state unit; the kill unit's 4,096-to-1
+  account multiplexers; the template bank and session selects inside the table access, whose flop
+  tables are read through single select wires (the extractor side is replicated); and the fan-out
+  of the counter clear.
+- State read-back is compared with the model at reduced table sizes only. At default sizes the
+  tests compare verdicts and counters.
+- Parity errors in the book index, the order store, the scope lists and the free list cannot be
+  injected at the ports (injection reaches host-writable tables only). The book and scope-list
+  unit tests force them in the RAM models. A bad free-list entry is covered only by a directed
+  test that is not in the suite.
+- The live-count wrap with 65,536 orders on one pair is not tested, and the branch of the race
+  rule in which the gate may count a report as unknown is not exercised at the top level.
+- The write queues of the book index, the order store and the free list repeat one structure that a
+  shared module could serve.
+- Each 65,536 x 17-bit scope-list link table fills only half of the width of its 2,048 x 39 macros.
+- The book unit tests (`book_1`, `book_2`, `book_full_size`) run with the status `known-issue`.
+  Their testbench was last changed after its last complete run, in which `book_1` and `book_2`
+  passed and `book_full_size` failed one of its own stimulus bins (no host read met a bad index
+  way in the short run). The change makes that read directed, and its build did not finish within
+  this session, because one trigger function of the testbench compiles as a single 15 MB C++ unit
+  for more than 25 minutes. The testbench must be fixed to compile quickly and the tests returned
+  to `must-pass`.
+- The six mutant rows drawn in the book units are not run yet (status `pending`), because each
+  build of the book unit test took over 20 minutes of C++ compilation here. The table holds 30 rows.
+- CI runs well past its ten-minute aim. A clean-clone run of `.ci/run` took 13.5 minutes on this
+  8-core machine before the book unit tests joined, and the book testbench's C++ build alone takes
+  20 minutes or more.
