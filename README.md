@@ -85,8 +85,8 @@ It runs `make lint` (Verilator `-Wall`, slang and Verible on the default build a
 every optional feature left out), `make elab` (Yosys reads the whole design and fails on latches,
 combinational loops, undriven or multiply driven nets), the mutation run of the landed units
 (`make mutants`) and `make test` (unit and top-level tests, ending with a line
-`N passed, N failed`). `make book-full` runs the BOOK_FULL measurement alone. `make synth` and `make pnr` run the ASAP7
-flow and are not part of CI.
+`N passed, N failed`). `make book-full` runs the BOOK_FULL measurement alone. `make synth` and
+`make pnr` run the ASAP7 flow and are not part of CI.
 
 ## Measured results
 
