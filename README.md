@@ -139,15 +139,12 @@ timing run of the current design exists.
 - The write queues of the book index, the order store and the free list repeat one structure that a
   shared module could serve.
 - Each 65,536 x 17-bit scope-list link table fills only half of the width of its 2,048 x 39 macros.
-- The book unit tests (`book_1`, `book_2`, `book_full_size`) run with the status `known-issue`.
-  Their testbench was last changed after its last complete run, in which `book_1` and `book_2`
-  passed and `book_full_size` failed one of its own stimulus bins (no host read met a bad index
-  way in the short run). The change makes that read directed, and its build did not finish within
-  this session, because one trigger function of the testbench compiles as a single 15 MB C++ unit
-  for more than 25 minutes. The testbench must be fixed to compile quickly and the tests returned
-  to `must-pass`.
-- The six mutant rows drawn in the book units are not run yet (status `pending`), because each
-  build of the book unit test took over 20 minutes of C++ compilation here. The table holds 30 rows.
+- `book_full_size`, the book unit test at default sizes, runs with the status `known-issue`. Its
+  last complete run failed one of the testbench's own stimulus bins (no host read met a bad index
+  way in the short run), and the directed read that fixes it has not been run at default sizes.
+  The book testbench builds without C++ optimization, because one of its trigger functions is a
+  single 15 MB unit that gcc took more than half an hour to optimize.
+- The six mutant rows drawn in the book units are not run yet (status `pending`), because the book
+  testbench's build was only made fast at the end of this session. The table holds 30 rows.
 - CI runs well past its ten-minute aim. A clean-clone run of `.ci/run` took 13.5 minutes on this
-  8-core machine before the book unit tests joined, and the book testbench's C++ build alone takes
-  20 minutes or more.
+  8-core machine before the book unit tests joined.
