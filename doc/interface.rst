@@ -479,8 +479,9 @@ when ``INSTRUMENT`` is present and in range, plus the state entries it reads. A 
 cancel or replace with ``CLORDID`` present reads every way of both of its book-index buckets and,
 when its key is found, that order's order-store entry. A new order or replace whose account and
 instrument are present and in range also reads every way of its pair's position bucket and its
-account's exposure entry. A parity error in any entry it uses rejects it with ``PARITY`` unless a
-lower code applies. Because the data of an entry is kept as written and only its parity is wrong,
+account's exposure entry. A matched new order or replace also reads its session's throttle entry
+and, when ``ACCOUNT`` is present and in range, its account's throttle entry. A parity error in any
+entry it uses rejects it with ``PARITY`` unless a lower code applies. Because the data of an entry is kept as written and only its parity is wrong,
 the other checks still see the stored data.
 
 Every parity event is counted in ``PARITY_COUNT``. A parity event is one order-side message or
@@ -491,11 +492,12 @@ the lowest table number) and sets ``IRQ_STATUS.PARITY``.
 A valid report reads both book-index buckets of its key and, when the key is found, the order's
 order-store entry. When the report then applies to that order (it is not counted in
 ``REPORTS_UNKNOWN``), it also uses the order's exposure entry and every way of its pair's position
-bucket. A report with a parity error in an entry it uses is not applied and is counted in
+bucket, and a fill with ``RATIO_EN`` also uses the account config entry (in the bank active at the
+report's first beat) and the account throttle entry of the order's account. A report with a parity error in an entry it uses is not applied and is counted in
 ``REPORTS_INVALID`` (and, having extracted without a fault, in ``REPORTS_BY_KIND``), never in
 ``REPORTS_UNKNOWN``. A bad book-index way or order-store entry sets the global kill, because the
-order's account cannot be trusted, and a bad exposure or position entry sets the kill of the
-order's account. The kill takes effect as if written through ``KILL_CONTROL`` 2 cycles after the
+order's account cannot be trusted, and a bad exposure, position, account config or account
+throttle entry sets the kill of the order's account. The kill takes effect as if written through ``KILL_CONTROL`` 2 cycles after the
 report's commit. The scope lists are not read by messages or reports. A parity error found while
 they are updated is a parity event of its own, logged as table 13, and it marks the lists
 untrusted until reset, so that every later mass-cancel pass uses the scan of the order store. The
@@ -601,6 +603,13 @@ one per order-side message and one per generated cancel.
    * - 4
      - 63:0
      - ``time_ns`` at c0 (at the cancel's build for a generated cancel)
+
+The record of a generated cancel has reason 0, the order's session, the cancel template's index,
+matched set, the cancel template's ``KIND``, the cancel's byte count (the image ``LENGTH``), the
+order's client order ID, open quantity, instrument, account and price in ticks, and the
+``time_ns`` of the cycle in which the cancel is built. The records of generated cancels are in the
+order of the cancels on the egress. Their place among the records of order-side messages depends
+on the cycle of the build and is not specified.
 
 Fields that the message did not carry read as zero in the notice and the audit record, and a
 field wider than its slot is cut to its low bits. For a
@@ -765,13 +774,36 @@ not in the table counting as zero.
 Throttles
 ~~~~~~~~~
 
-Each session and each account has a GCRA bucket on the time sampled at c0. With interval I and
-tolerance L the order conforms when TAT <= now + L, and a released order sets TAT = max(TAT, now) +
-I. An interval of zero disables the bucket. The ratio window (``RATIO_EN``, per account with
-``RATIO_ENABLE``) is tumbling: window = now >> ``WINDOW_SHIFT``. A new window resets the credits to
-``BASE_ALLOWANCE``. A released order needs and uses one credit, and a valid fill report adds
-``FILL_RATIO`` credits, saturating at 2^32 - 1. Throttle state changes only for a released order or
-a fill.
+Each session and each account has a GCRA bucket, kept as its theoretical arrival time (TAT). A
+new order or replace is checked against the bucket of its session, with ``GCRA_INTERVAL`` I and
+``GCRA_TOLERANCE`` L of its session config entry, and against the bucket of its account (when
+``ACCOUNT`` is present and in range) with the two values of its account config entry, both in the
+bank it sampled at c0. With now the ``time_ns`` sampled at c0, the message conforms to a bucket when
+TAT <= now + L, and a released message sets TAT = max(TAT, now) + I. The sums are unsigned 64-bit
+values and wrap. A bucket whose interval is zero always conforms and is left unchanged. A message
+that does not conform fails with ``SESSION_THROTTLE`` or ``ACCOUNT_THROTTLE``.
+
+The ratio window (``RATIO_EN``) applies to new orders and replaces of an account whose
+``RATIO_ENABLE`` is set. The account throttle entry holds a window number, a credit count and a
+``RATIO_VALID`` bit, all zero after reset. A message's window is w = now >> ``WINDOW_SHIFT``. The
+credits in effect are ``BASE_ALLOWANCE`` when ``RATIO_VALID`` is clear or w is above the stored
+window (a new window), and the stored credits otherwise. The message fails with ``RATIO`` when the
+credits in effect are zero. A released message stores the window max(w, stored window), the credits
+in effect minus one and sets ``RATIO_VALID``.
+
+A fill report that applies to its order (see Reports) adds credits to the account of the order when
+``RATIO_EN`` is set and the account's ``RATIO_ENABLE`` is set in the bank active at the report's
+first beat. With w = t >> ``WINDOW_SHIFT``, where t is the ``time_ns`` sampled at the report's first
+beat, the new credits are ``BASE_ALLOWANCE`` + ``FILL_RATIO`` in a new window (as above) and the
+stored credits + ``FILL_RATIO`` otherwise, saturating at 2^32 - 1, and the window and
+``RATIO_VALID`` are stored as for a message.
+
+Throttle state changes only for a released new order or replace and for an applied fill. The state
+of a message that is rejected for any reason, including a throttle of another bucket, is left
+unchanged. Cancels neither use nor change throttle state. Throttle state follows the commit order
+like the other state tables, so a message sees the changes of every message and fill committed
+before it. With ``RATIO_EN`` = 0 the ratio check always passes and the window, credit and
+``RATIO_VALID`` fields of table 10 read as zero.
 
 Kill and mass cancel
 --------------------
@@ -805,18 +837,33 @@ cancel takes the next message boundary on the egress ahead of released messages,
 cancels leave back to back, so the pass emits one cancel every 8 cycles while in-scope orders remain.
 Exposure is released only by the exchange's cancel confirm.
 
+A scan after a list parity error visits the live orders of the pass's scope in slot order (every
+live order for a global pass), with the same rule for building a cancel. An order can be visited
+by more than one pass, for example by a global pass and then by a pass of its account before the
+exchange has confirmed the first cancel, and each visit that finds its kill set builds a cancel. The
+exchange answers the later ones with cancel rejects. The cancel image, the cancel template and the
+session's ``LAYOUT`` are read in the bank active when the cancel is built. A parity error in one of
+them is a parity event logged with that table and index, and the cancel is still built from the
+stored data. Note that the ``PRICE`` field carries the order's price in ticks, which is the wire
+price only when the cancel template's ``PRICE_SCALE`` is 1.
+
+``KILL_STATUS`` shows a pass running (pass active) and at least one scope waiting for its pass
+(pass pending). ``IRQ_STATUS.PASS_DONE`` is set when a pass ends, and ``CANCELS_GENERATED`` counts
+every cancel when it is built. Every generated cancel has an audit record. With
+``MASS_CANCEL_EN`` = 0 the ``MASS_CANCEL`` bit of ``KILL_CONTROL`` is ignored and the kills alone
+take effect, the pass bits and ``CANCELS_GENERATED`` read as zero, and ``PASS_DONE`` never sets.
+
 Control
 -------
 
 Host writes to templates, session config, cancel images, instrument config and account config go to
 the shadow bank. A write of ``COMMIT`` in cycle w flips the active bank for every message whose
 first beat is in c0 >= w + 4, and for no message before. Host table writes to banked tables are
-held for 24 cycles after a commit, until every order-side message that sampled the old bank has
-read its tables (``STATUS.SHADOW_HOLD``). Software brings the new shadow bank up to date itself.
-A report reads its template and session entry when its extraction starts, which for a long or
-gapped report can fall after the hold. Software therefore leaves the report templates and the
-session layouts of the old bank unchanged until every report whose first beat came before the
-commit has been counted.
+held after a commit until every order-side message that sampled the old bank has read its tables,
+which takes 24 cycles, and until every report whose first beat came before the commit has reached
+its ready cycle r_sched + T_R, by which it has read its template, its session entry and, for a
+fill, its account config entry (``STATUS.SHADOW_HOLD``). A long or gapped report therefore extends
+the hold until it has been scheduled. Software brings the new shadow bank up to date itself.
 
 Reset and init
 ~~~~~~~~~~~~~~
@@ -919,7 +966,7 @@ or an index out of range, or before the init sweep ends, has no effect and answe
    * - 0x180
      - ``CANCELS_GENERATED``
      - RO
-     - generated cancels
+     - cancels built by mass-cancel passes
    * - 0x184
      - ``REPORTS_INVALID``
      - RO
@@ -1237,6 +1284,31 @@ Bit *n* of the staging window is bit n mod 32 of ``DATA``\ (n div 32).
    * - scope lists, head
      - DATA0
      - first slot of the list, [15:0] slot and [16] ``VALID``
+
+.. list-table:: Throttle entries
+   :header-rows: 1
+
+   * - Table
+     - Word
+     - Field
+   * - account throttle
+     - DATA0, DATA1
+     - GCRA TAT (ns)
+   * - account throttle
+     - DATA2, DATA3
+     - ratio window number
+   * - account throttle
+     - DATA4
+     - ratio credits
+   * - account throttle
+     - DATA5
+     - [0] ``RATIO_VALID``
+   * - session throttle
+     - DATA0, DATA1
+     - GCRA TAT (ns)
+
+A host read of a throttle table returns the entry as left by every commit before the
+``TABLE_CONTROL`` write, like the other state tables.
 
 A deleted order's order-store entry has ``LIVE`` and ``ENDED`` clear, and the rest of it is left as
 it was. An empty index way has ``VALID`` clear and the rest of it is left as it was. The links of a

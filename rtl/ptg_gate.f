@@ -24,6 +24,11 @@ rtl/if/ptg_prefetch_if.sv
 rtl/if/ptg_list_if.sv
 rtl/if/ptg_kill_host_if.sv
 rtl/if/ptg_report_event_if.sv
+rtl/if/ptg_cancel_record_if.sv
+rtl/if/ptg_cancel_layout_if.sv
+rtl/if/ptg_pass_status_if.sv
+rtl/if/ptg_drain_if.sv
+rtl/if/ptg_cancel_order_if.sv
 rtl/ptg_ram_sp.sv
 rtl/ptg_fifo.sv
 rtl/ptg_mul_sat.sv

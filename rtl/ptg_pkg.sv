@@ -54,6 +54,9 @@ package ptg_pkg;
   // generated cancels
   localparam int CANCEL_INTERVAL = 8;
   localparam int KILL_PASS_DELAY = 36;
+  localparam int CANCEL_MAX_BEATS = WINDOW_BEATS;
+  localparam int CANCEL_LAYOUT_LATENCY = 3;
+  localparam int WAITING_BEATS_WIDTH = 8;
 
   // templates
   localparam int NUM_TEMPLATES = 16;
@@ -309,13 +312,17 @@ package ptg_pkg;
     link_t session_next;
   } scope_links_t;
 
+  // throttle state, the ratio window counting only while ratio_valid is set
   typedef struct packed {
+    logic        ratio_valid;
     logic [63:0] ratio_window;
     logic [31:0] ratio_credits;
     logic [63:0] gcra_tat;
   } account_throttle_t;
 
   localparam int ACCOUNT_THROTTLE_WIDTH = $bits(account_throttle_t);
+  localparam int SESSION_THROTTLE_WIDTH = TIME_WIDTH;
+  localparam int RATIO_CREDIT_WIDTH = 32;
 
   // operations in commit order
   typedef enum logic [1:0] {
