@@ -129,6 +129,36 @@ synth: flow-setup
 pnr: flow-setup
 	$(ORFS) FLOW_VARIANT=reduced VERILOG_TOP_PARAMS="$(PNR_PARAMS)"
 
+# timing of the synthesized netlist at the slow corner, ideal clocks
+.PHONY: sta
+STA_PATHS ?= 30
+STA_MARGIN ?= 0
+STA_DIR = $(FLOW_DIR)/sta
+STA_NETLIST = $(FLOW_DIR)/results/asap7/$(TOP)/full/1_2_yosys.v
+STA_EXE ?= $(or $(shell command -v sta),$(wildcard $(FLOW_HOME)/../tools/install/OpenROAD/bin/sta))
+STA_SECTIONS := summary units paths rules end
+
+sta: flow-setup
+	@test -n "$(STA_EXE)" || { echo "error: OpenSTA (sta) not found on PATH or in the flow" >&2; exit 1; }
+	@test -f $(STA_NETLIST) || { echo "error: $(STA_NETLIST) is missing, run make synth" >&2; exit 1; }
+	mkdir -p $(STA_DIR)
+	rm -f $(STA_DIR)/report.txt
+	@liberty="$$($(ORFS) FLOW_VARIANT=full print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: *//p')"; \
+	test -n "$$liberty" || { echo "error: the flow gave no slow-corner liberty files" >&2; exit 1; }; \
+	for file in $$liberty; do \
+	  test -f $$file || { echo "error: liberty file $$file is missing" >&2; exit 1; }; \
+	done; \
+	STA_LIBERTY="$$liberty" STA_NETLIST=$(STA_NETLIST) STA_SDC=$(CURDIR)/syn/constraint.sdc \
+	  STA_TOP=$(TOP) STA_PATHS=$(STA_PATHS) STA_MARGIN=$(STA_MARGIN) \
+	  STA_REPORT=$(STA_DIR)/report.txt \
+	  $(STA_EXE) -no_init -no_splash -exit syn/sta.tcl > $(STA_DIR)/sta.log 2>&1 || \
+	  { tail -n 20 $(STA_DIR)/sta.log >&2; echo "error: sta failed, log in $(STA_DIR)/sta.log" >&2; exit 1; }
+	@for section in $(STA_SECTIONS); do \
+	  grep -qx "== $$section" $(STA_DIR)/report.txt || \
+	    { echo "error: section '$$section' is missing from $(STA_DIR)/report.txt" >&2; exit 1; }; \
+	done
+	@cat $(STA_DIR)/report.txt
+
 clean:
 	@test -n "$(BUILD_DIR)" && test "$(abspath $(BUILD_DIR))" != / || \
 	  { echo "error: refusing to remove BUILD_DIR=$(BUILD_DIR)" >&2; exit 1; }

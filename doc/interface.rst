@@ -499,8 +499,8 @@ report's first beat) and the account throttle entry of the order's account. A re
 order's account cannot be trusted, and a bad exposure, position, account config or account
 throttle entry sets the kill of the order's account. The kill takes effect as if written through ``KILL_CONTROL`` 2 cycles after the
 report's commit. The scope lists are not read by messages or reports. A parity error found while
-they are updated is a parity event of its own, logged as table 13, and it marks the lists
-untrusted until reset, so that every later mass-cancel pass uses the scan of the order store. The
+they are updated or read by the mass-cancel walker is a parity event of its own, logged as table
+13, and it marks the lists untrusted until reset, so that every later mass-cancel pass uses the scan of the order store. The
 free list carries parity as well. A bad free-list entry is dropped, so its slot is lost until
 reset, and is a parity event logged as table 14 with index 0. List and free-list events can only
 come from a faulty RAM, and their cycle is not specified.

@@ -32,9 +32,19 @@ Units
    * - ``ptg_position``
      - position table
      - ``POSITION_FULL``, ``SHORT_SELL``, net position, open sell quantity, live count
+   * - ``ptg_throttle``
+     - account throttle (RAM), session TATs (flops)
+     - ``SESSION_THROTTLE``, ``ACCOUNT_THROTTLE``, ``RATIO``, fill credits
    * - ``ptg_kill``
-     - kill bits
-     - ``KILL_CONTROL``, the four-cycle rule, kills raised by reports
+     - kill bits, pending-pass bits
+     - ``KILL_CONTROL``, the four-cycle rule, kills raised by reports, pass selection and the
+       pass start rule
+   * - ``ptg_cancel_gen``
+     - handed-slot marks (RAM)
+     - the walker: list walk, order-store visit, scan after a list parity error
+   * - ``ptg_cancel_builder``
+     - cancel buffer
+     - cancel bytes from the image and template, due times, audit records of cancels
 
 Commit window
 -------------
@@ -219,3 +229,47 @@ adder each. The book derives them in C0 from the corrected entry:
 
 The reservation of a live order is (rq, rn) as the specification defines it. Every other operation
 is not effective and changes no reservation.
+
+Throttles
+---------
+
+``ptg_throttle`` follows the commit window of the exposure engine. The account entry is read
+through the same store module as the exposure (``ptg_exposure_store`` with a history and a write
+queue), and the 64 session TATs sit in flops with parity. Everything that does not depend on state
+is formed before C0: now + L and now + I for both buckets, the window number now >> ``WINDOW_SHIFT``
+and ``BASE_ALLOWANCE`` + ``FILL_RATIO``. C1 holds one 64-bit compare or add per path, the
+conformance compares, TAT + I beside the precomputed now + I, the window compare and the credit
+arithmetic, with the candidates picked by multiplexers.
+
+A fill needs the ratio fields of its order's account. The book's prefetch strobe names the account
+by r_sched + 16, and the throttle unit reads the account config through a report-side port of the
+lookup (``ptg_account_read_if``), which takes the account RAM in a cycle without an order read and
+answers by about r_sched + 22, ahead of the report's C0.
+
+Mass cancel
+-----------
+
+A ``KILL_CONTROL`` write with ``MASS_CANCEL`` sets the scope's pending-pass bit in ``ptg_kill``. The
+bits are grouped and released for service once the start rule holds for the writes that set them:
+w + 36 has passed and the count of messages finished at the egress (``ptg_drain_if``) has reached
+the count of messages started by w + 3. A pipelined find-first over 64 groups of 64 account bits
+offers one scope at a time to the walker, global first, then sessions, then accounts.
+
+``ptg_cancel_gen`` walks the scope's list through a read port of ``ptg_scope_lists`` and reads each
+visited order through a read port of the order store in ``ptg_book``, both at the lowest RAM
+priority. The lists unit applies every unlink of the cycle to the walker's cursor and to the slot
+it has read as next, so a delete under the cursor advances it. An order is handed to the builder
+when it is live, belongs to the scope and its session, account or the global kill is set in the
+register view at its visit. A parity error in a link or head read switches the pass to a scan of
+every order-store slot. The walker records the slots it has handed over in a RAM of marks, so the
+scan skips orders already cancelled in the same pass.
+
+``ptg_cancel_builder`` reads the session's ``LAYOUT``, the cancel image and the cancel template
+through ``ptg_cancel_layout_if`` (three cycles, in ``ptg_control``), overwrites the template's
+fields with the order's values byte by byte, and keeps up to four built cancels. Cancel k of a pass
+is due from the pass start + 8k. ``ptg_egress`` sends a due cancel at the next message boundary,
+ahead of released beats, which then wait in the egress FIFO. The FIFO is empty whenever a message
+starts, so it never holds more than the beats of the hold line and one message. The builder takes
+an order only when it has room for the cancel and its audit record, so a stalled egress or audit
+stream holds the walker and nothing is dropped.
+

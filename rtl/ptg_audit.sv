@@ -9,9 +9,10 @@ module ptg_audit
     input logic rst_n,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    ptg_frame_if.sink   frame,
-    ptg_verdict_if.sink verdict,
-    ptg_credit_if.audit credit,
+    ptg_frame_if.sink          frame,
+    ptg_verdict_if.sink        verdict,
+    ptg_credit_if.audit        credit,
+    ptg_cancel_record_if.audit cancel_record,
 
     output logic                  m_tvalid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -37,6 +38,7 @@ module ptg_audit
     } audit_beat_e;
 
     typedef struct packed {
+      audit_type_e                     record_type;
       logic [TIME_WIDTH-1:0]           timestamp;
       logic signed [PRICE_WIDTH-1:0]   price;
       logic [ACCOUNT_ID_WIDTH-1:0]     account;
@@ -52,6 +54,9 @@ module ptg_audit
     } audit_record_t;
 
     audit_record_t                   verdict_record;
+    audit_record_t                   cancel_entry;
+    audit_record_t                   push_record;
+    logic                            cancel_push;
     audit_record_t                   head;
     logic                            record_push;
     logic                            record_pop;
@@ -64,6 +69,7 @@ module ptg_audit
 
     // record fifo
     assign verdict_record = '{
+            record_type: AUDIT_ORDER,
             timestamp: verdict.timestamp,
             price: verdict.price,
             account: verdict.account,
@@ -78,7 +84,31 @@ module ptg_audit
             reason: verdict.reason
         };
 
-    assign record_push = verdict.valid;
+    assign cancel_entry = '{
+            record_type: AUDIT_CANCEL,
+            timestamp: cancel_record.timestamp,
+            price: cancel_record.price,
+            account: cancel_record.account,
+            instrument: cancel_record.instrument,
+            quantity: cancel_record.quantity,
+            clordid: cancel_record.clordid,
+            byte_count: cancel_record.byte_count,
+            kind: cancel_record.kind,
+            matched: 1'b1,
+            template_index: cancel_record.template_index,
+            session: cancel_record.session,
+            reason: REASON_NONE
+        };
+
+    // A generated cancel takes a record only beyond those promised to the messages in the
+    // pipeline, with one more kept for a message whose first beat is in this cycle and whose
+    // frame.start is not seen yet. An order verdict goes first.
+    assign cancel_record.ready = rst_n && !verdict.valid
+        && RECORD_SLOTS - record_count > in_flight + COUNT_WIDTH'(1'b1);
+    assign cancel_push = cancel_record.valid && cancel_record.ready;
+
+    assign record_push = verdict.valid || cancel_push;
+    assign push_record = verdict.valid ? verdict_record : cancel_entry;
     assign record_pop = handshake && m_tlast;
 
     ptg_fifo #(
@@ -88,7 +118,7 @@ module ptg_audit
         .clk      (clk),
         .rst_n    (rst_n),
         .push     (record_push),
-        .push_data(verdict_record),
+        .push_data(push_record),
         // The ingress credit keeps the fifo from filling, and its checker flags a push when full.
         /* verilator lint_off PINCONNECTEMPTY */
         .full     (),
@@ -130,7 +160,7 @@ module ptg_audit
         AUDIT_HEADER: begin
           m_tdata = {
             30'd0,
-            AUDIT_ORDER,
+            head.record_type,
             head.byte_count,
             head.kind,
             head.matched,
@@ -173,6 +203,9 @@ module ptg_audit
     assign m_tkeep = '0;
     assign m_tlast = 1'b0;
     assign credit.audit_ok = 1'b1;
+
+    // Records of generated cancels are dropped, so cancels never wait for an absent stream.
+    assign cancel_record.ready = 1'b1;
   end
 
 endmodule

@@ -5,22 +5,24 @@ module ptg_book
     parameter int NUM_ACCOUNTS     = DEFAULT_ACCOUNTS,
     parameter int NUM_INSTRUMENTS  = DEFAULT_INSTRUMENTS,
     parameter int NUM_ORDERS       = DEFAULT_ORDERS,
-    parameter int NUM_BOOK_BUCKETS = DEFAULT_BOOK_BUCKETS
+    parameter int NUM_BOOK_BUCKETS = DEFAULT_BOOK_BUCKETS,
+    parameter bit MASS_CANCEL_EN   = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
 
-    ptg_record_if.sink   order_record,
-    ptg_check_if.sink    check,
-    ptg_record_if.sink   report_record,
-    ptg_commit_if.unit   commit,
-    ptg_book_if.book     book_out,
-    ptg_prefetch_if.book prefetch,
-    ptg_list_if.book     list,
-    ptg_result_if.unit   result,
-    ptg_table_if.owner   table_access,
-    ptg_parity_if.source free_parity,
-    ptg_ctrl_if.unit     ctrl
+    ptg_record_if.sink     order_record,
+    ptg_check_if.sink      check,
+    ptg_record_if.sink     report_record,
+    ptg_commit_if.unit     commit,
+    ptg_book_if.book       book_out,
+    ptg_prefetch_if.book   prefetch,
+    ptg_list_if.book       list,
+    ptg_result_if.unit     result,
+    ptg_table_if.owner     table_access,
+    ptg_parity_if.source   free_parity,
+    ptg_ctrl_if.unit       ctrl,
+    ptg_walk_order_if.book walk
 );
 
   localparam int BucketIndexWidth = $clog2(NUM_BOOK_BUCKETS);
@@ -119,7 +121,8 @@ module ptg_book
   end
 
   ptg_book_store #(
-      .NUM_ORDERS(NUM_ORDERS)
+      .NUM_ORDERS    (NUM_ORDERS),
+      .MASS_CANCEL_EN(MASS_CANCEL_EN)
   ) u_store (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -138,7 +141,12 @@ module ptg_book
       .host_read  (store_host_read),
       .host_slot  (store_host_slot),
       .host_valid (store_host_valid),
-      .host_word  (store_host_word)
+      .host_word  (store_host_word),
+      .walk_read  (walk.read),
+      .walk_slot  (walk.slot),
+      .walk_ready (walk.ready),
+      .walk_valid (walk.answer),
+      .walk_entry (walk.entry)
   );
 
   // free list

@@ -2,7 +2,8 @@ module ptg_book_store
   import ptg_pkg::*;
   import ptg_book_pkg::*;
 #(
-    parameter int NUM_ORDERS = DEFAULT_ORDERS
+    parameter int NUM_ORDERS     = DEFAULT_ORDERS,
+    parameter bit MASS_CANCEL_EN = 1'b1
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -21,7 +22,12 @@ module ptg_book_store
     input  logic         host_read,
     input  slot_t        host_slot,
     output logic         host_valid,
-    output order_word_t  host_word
+    output order_word_t  host_word,
+    input  logic         walk_read,
+    input  slot_t        walk_slot,
+    output logic         walk_ready,
+    output logic         walk_valid,
+    output order_entry_t walk_entry
 );
 
   localparam int SlotIndexWidth = $clog2(NUM_ORDERS);
@@ -143,17 +149,28 @@ module ptg_book_store
     end
   end
 
+  // walker read, in a cycle that nothing else wants
+  logic walk_issue;
+
+  assign walk_ready = MASS_CANCEL_EN && !sweep_active && !order_issue && !report_issue
+      && !host_issue && queue_count == '0;
+  assign walk_issue = walk_read && walk_ready;
+
   // queued writes and the one arriving now, laid over the read data
   logic         read_overlay;
   order_entry_t read_overlay_entry;
   logic         host_overlay;
   order_entry_t host_overlay_entry;
+  logic         walk_overlay;
+  order_entry_t walk_overlay_entry;
 
   always_comb begin
     read_overlay = 1'b0;
     read_overlay_entry = '0;
     host_overlay = 1'b0;
     host_overlay_entry = '0;
+    walk_overlay = 1'b0;
+    walk_overlay_entry = '0;
     for (int position = 0; position <= QueueDepth; position++) begin
       store_write_t candidate;
       logic         present;
@@ -171,6 +188,10 @@ module ptg_book_store
       if (present && candidate.slot == host_hold_slot) begin
         host_overlay = 1'b1;
         host_overlay_entry = candidate.entry;
+      end
+      if (present && candidate.slot == walk_slot) begin
+        walk_overlay = 1'b1;
+        walk_overlay_entry = candidate.entry;
       end
     end
   end
@@ -226,6 +247,9 @@ module ptg_book_store
     end else if (host_issue) begin
       ram_en   = 1'b1;
       ram_addr = host_hold_slot[SlotIndexWidth-1:0];
+    end else if (walk_issue) begin
+      ram_en   = 1'b1;
+      ram_addr = walk_slot[SlotIndexWidth-1:0];
     end else if (write_issue) begin
       ram_en = 1'b1;
       ram_we = 1'b1;
@@ -250,10 +274,53 @@ module ptg_book_store
   assign overlay_word = overlay_stage[RamLatency-1]
       ? {^overlay_entry_stage[RamLatency-1], overlay_entry_stage[RamLatency-1]} : ram_rdata;
 
-  assign read_valid = read_stage[RamLatency-1];
+  // The walker answer carries every write up to the cycle before it, so each stage takes the
+  // commit arriving in its cycle.
+  logic         [RamLatency-1:0] walk_stage;
+  slot_t        [RamLatency-1:0] walk_stage_slot;
+  logic         [RamLatency-1:0] walk_stage_hit;
+  order_entry_t [RamLatency-1:0] walk_stage_entry;
+  logic         [RamLatency-1:0] walk_stage_write;
+
+  always_comb begin
+    for (int stage = 0; stage < RamLatency; stage++) begin
+      walk_stage_write[stage] = write && write_slot == walk_stage_slot[stage];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_stage <= '0;
+      walk_valid <= 1'b0;
+    end else begin
+      walk_stage <= {walk_stage[RamLatency-2:0], walk_issue};
+      walk_valid <= walk_stage[RamLatency-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    walk_stage_slot[0]  <= walk_slot;
+    walk_stage_hit[0]   <= walk_overlay;
+    walk_stage_entry[0] <= walk_overlay_entry;
+    for (int stage = 1; stage < RamLatency; stage++) begin
+      walk_stage_slot[stage] <= walk_stage_slot[stage-1];
+      walk_stage_hit[stage] <= walk_stage_hit[stage-1] || walk_stage_write[stage-1];
+      walk_stage_entry[stage] <= walk_stage_write[stage-1] ? write_entry
+          : walk_stage_entry[stage-1];
+    end
+    if (walk_stage_write[RamLatency-1]) begin
+      walk_entry <= write_entry;
+    end else if (walk_stage_hit[RamLatency-1]) begin
+      walk_entry <= walk_stage_entry[RamLatency-1];
+    end else begin
+      walk_entry <= ram_rdata[ORDER_ENTRY_WIDTH-1:0];
+    end
+  end
+
+  assign read_valid  = read_stage[RamLatency-1];
   assign read_report = report_stage[RamLatency-1];
-  assign read_word = overlay_word;
-  assign host_valid = host_stage[RamLatency-1];
-  assign host_word = overlay_word;
+  assign read_word   = overlay_word;
+  assign host_valid  = host_stage[RamLatency-1];
+  assign host_word   = overlay_word;
 
 endmodule

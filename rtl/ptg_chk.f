@@ -26,3 +26,9 @@ rtl/chk/ptg_scope_lists_chk.sv
 rtl/chk/ptg_scope_lists_table_chk.sv
 rtl/chk/ptg_sequencer_chk.sv
 rtl/chk/ptg_verdict_chk.sv
+rtl/chk/ptg_throttle_chk.sv
+rtl/chk/ptg_cancel_builder_chk.sv
+rtl/chk/ptg_cancel_gen_marks_chk.sv
+rtl/chk/ptg_cancel_gen_visit_chk.sv
+rtl/chk/ptg_cancel_gen_chk.sv
+rtl/chk/ptg_cancel_layout_read_chk.sv

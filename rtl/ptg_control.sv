@@ -35,29 +35,35 @@ module ptg_control
     output logic [ 1:0] s_axil_rresp,
     output logic        irq,
 
-    ptg_status_if.control      status,
-    ptg_template_if.table_side order_templates,
-    ptg_template_if.table_side report_templates,
-    ptg_session_if.table_side  order_session,
-    ptg_session_if.table_side  report_session,
-    ptg_ctrl_if.control        lookup_ctrl,
-    ptg_ctrl_if.control        book_ctrl,
-    ptg_ctrl_if.control        exposure_ctrl,
-    ptg_ctrl_if.control        position_ctrl,
-    ptg_ctrl_if.control        lists_ctrl,
-    ptg_table_if.host          lookup_table,
-    ptg_table_if.host          exposure_table,
-    ptg_table_if.host          position_table,
-    ptg_table_if.host          book_table,
-    ptg_table_if.host          lists_table,
-    ptg_parity_if.sink         order_parity,
-    ptg_parity_if.sink         report_parity,
-    ptg_parity_if.sink         list_parity,
-    ptg_parity_if.sink         free_parity,
-    ptg_report_event_if.sink   report_event,
-    ptg_kill_host_if.control   kill,
-    ptg_verdict_if.sink        verdict,
-    ptg_record_if.sink         report_record
+    ptg_status_if.control        status,
+    ptg_template_if.table_side   order_templates,
+    ptg_template_if.table_side   report_templates,
+    ptg_session_if.table_side    order_session,
+    ptg_session_if.table_side    report_session,
+    ptg_session_if.table_side    throttle_session,
+    ptg_cancel_layout_if.control cancel_layout,
+    ptg_ctrl_if.control          lookup_ctrl,
+    ptg_ctrl_if.control          book_ctrl,
+    ptg_ctrl_if.control          exposure_ctrl,
+    ptg_ctrl_if.control          position_ctrl,
+    ptg_ctrl_if.control          lists_ctrl,
+    ptg_ctrl_if.control          throttle_ctrl,
+    ptg_table_if.host            lookup_table,
+    ptg_table_if.host            exposure_table,
+    ptg_table_if.host            position_table,
+    ptg_table_if.host            book_table,
+    ptg_table_if.host            lists_table,
+    ptg_table_if.host            throttle_table,
+    ptg_parity_if.sink           order_parity,
+    ptg_parity_if.sink           report_parity,
+    ptg_parity_if.sink           list_parity,
+    ptg_parity_if.sink           free_parity,
+    ptg_report_event_if.sink     report_event,
+    ptg_kill_host_if.control     kill,
+    ptg_pass_status_if.control   pass_status,
+    ptg_verdict_if.sink          verdict,
+    ptg_record_if.sink           report_record,
+    ptg_frame_if.sink            report_frame
 );
 
   typedef logic [11:0] address_t;
@@ -79,6 +85,7 @@ module ptg_control
   localparam address_t OffsetData = 12'h080;
   localparam address_t OffsetCounters = 12'h100;
   localparam address_t OffsetVerdictCount = 12'h100;
+  localparam address_t OffsetCancelsGenerated = 12'h180;
   localparam address_t OffsetReportsInvalid = 12'h184;
   localparam address_t OffsetReportsUnknown = 12'h188;
   localparam address_t OffsetReportsByKind = 12'h1A0;
@@ -105,6 +112,7 @@ module ptg_control
   };
 
   localparam int HoldWidth = $clog2(SHADOW_HOLD_CYCLES + 1);
+  localparam int ReportTailWidth = $clog2(T_R);
   localparam int IrqBits = 3;
 
   function automatic logic in_staging(input address_t address);
@@ -212,7 +220,7 @@ module ptg_control
   logic init_done_all;
 
   assign init_done_all = lookup_ctrl.init_done && book_ctrl.init_done && exposure_ctrl.init_done
-      && position_ctrl.init_done && lists_ctrl.init_done;
+      && position_ctrl.init_done && lists_ctrl.init_done && throttle_ctrl.init_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -231,12 +239,15 @@ module ptg_control
   assign exposure_ctrl.init_start = init_start_q;
   assign position_ctrl.init_start = init_start_q;
   assign lists_ctrl.init_start = init_start_q;
+  assign throttle_ctrl.init_start = init_start_q;
   assign status.ports_ready = ports_ready_q;
 
   // bank commit: a commit written in cycle w is seen by a first beat in w + 4
   logic [HOST_VISIBLE_DELAY-2:0] commit_pipe;
   logic active_bank_q;
   logic [HoldWidth-1:0] hold_count;
+  logic order_hold;
+  logic report_hold;
   logic shadow_hold;
 
   always_ff @(posedge clk) begin
@@ -257,8 +268,51 @@ module ptg_control
     end
   end
 
-  assign shadow_hold = hold_count != '0;
+  assign order_hold = hold_count != '0;
   assign status.active_bank = active_bank_q;
+
+  // Banked writes also wait for every report that sampled the old bank, until its r_sched + T_R.
+  // A report starts in the cycle after its first beat and is done in r_sched + 1, so one that
+  // starts by w + 4 sampled the bank before a commit in w. At most one report is open, and a
+  // one-beat report can start and be done in the same cycle. A report done by w reaches its
+  // r_sched + T_R within the order-side hold, so only open and later reports are tracked.
+  logic [HOST_VISIBLE_DELAY-1:0] commit_recent;
+  logic report_open;
+  logic report_open_tracked;
+  logic start_tracked;
+  logic done_tracked;
+  logic [ReportTailWidth-1:0] tracked_tail;
+
+  assign start_tracked = commit_write || commit_recent != '0;
+  assign done_tracked  = report_open ? report_open_tracked || commit_write : start_tracked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_recent       <= '0;
+      report_open         <= 1'b0;
+      report_open_tracked <= 1'b0;
+      tracked_tail        <= '0;
+    end else begin
+      commit_recent <= {commit_recent[HOST_VISIBLE_DELAY-2:0], commit_write};
+      if (report_frame.start && !(report_frame.done && !report_open)) begin
+        report_open         <= 1'b1;
+        report_open_tracked <= start_tracked;
+      end else if (report_frame.done) begin
+        report_open         <= 1'b0;
+        report_open_tracked <= 1'b0;
+      end else if (commit_write) begin
+        report_open_tracked <= report_open;
+      end
+      if (report_frame.done && done_tracked) begin
+        tracked_tail <= ReportTailWidth'(T_R - 2);
+      end else if (tracked_tail != '0) begin
+        tracked_tail <= tracked_tail - 1'b1;
+      end
+    end
+  end
+
+  assign report_hold = report_open_tracked || tracked_tail != '0;
+  assign shadow_hold = order_hold || report_hold;
 
   // tables
   logic [TABLE_INDEX_WIDTH-1:0] table_index;
@@ -272,46 +326,58 @@ module ptg_control
   table_e host_parity_table;
   logic [TABLE_INDEX_WIDTH-1:0] host_parity_index;
 
+  logic cancel_parity_event;
+  table_e cancel_parity_table;
+  logic [TABLE_INDEX_WIDTH-1:0] cancel_parity_index;
+
   ptg_table_access #(
+      .MASS_CANCEL_EN      (MASS_CANCEL_EN),
+      .RATIO_EN            (RATIO_EN),
       .NUM_ACCOUNTS        (NUM_ACCOUNTS),
       .NUM_INSTRUMENTS     (NUM_INSTRUMENTS),
       .NUM_ORDERS          (NUM_ORDERS),
       .NUM_POSITION_BUCKETS(NUM_POSITION_BUCKETS),
       .NUM_BOOK_BUCKETS    (NUM_BOOK_BUCKETS)
   ) u_table_access (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .init_done       (ports_ready_q),
-      .active_bank     (active_bank_q),
-      .shadow_hold     (shadow_hold),
-      .command_valid   (command_valid),
-      .command_write   (write_data[0]),
-      .command_active  (write_data[1]),
-      .command_table   (write_data[12:8]),
-      .command_error   (command_error),
-      .index_write     (index_write),
-      .data_write      (data_write),
-      .data_word       (data_word),
-      .write_value     (write_data),
-      .table_index     (table_index),
-      .staging         (staging),
-      .busy            (table_busy),
-      .table_parity    (table_parity),
-      .inject_arm      (inject_arm),
-      .inject_table    (inject_table),
-      .inject_taken    (inject_taken),
-      .parity_event    (host_parity_event),
-      .parity_table    (host_parity_table),
-      .parity_index    (host_parity_index),
-      .order_templates (order_templates),
-      .report_templates(report_templates),
-      .order_session   (order_session),
-      .report_session  (report_session),
-      .lookup_table    (lookup_table),
-      .exposure_table  (exposure_table),
-      .position_table  (position_table),
-      .book_table      (book_table),
-      .lists_table     (lists_table)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_done          (ports_ready_q),
+      .active_bank        (active_bank_q),
+      .shadow_hold        (shadow_hold),
+      .command_valid      (command_valid),
+      .command_write      (write_data[0]),
+      .command_active     (write_data[1]),
+      .command_table      (write_data[12:8]),
+      .command_error      (command_error),
+      .index_write        (index_write),
+      .data_write         (data_write),
+      .data_word          (data_word),
+      .write_value        (write_data),
+      .table_index        (table_index),
+      .staging            (staging),
+      .busy               (table_busy),
+      .table_parity       (table_parity),
+      .inject_arm         (inject_arm),
+      .inject_table       (inject_table),
+      .inject_taken       (inject_taken),
+      .parity_event       (host_parity_event),
+      .parity_table       (host_parity_table),
+      .parity_index       (host_parity_index),
+      .cancel_parity_event(cancel_parity_event),
+      .cancel_parity_table(cancel_parity_table),
+      .cancel_parity_index(cancel_parity_index),
+      .order_templates    (order_templates),
+      .report_templates   (report_templates),
+      .order_session      (order_session),
+      .report_session     (report_session),
+      .throttle_session   (throttle_session),
+      .cancel_layout      (cancel_layout),
+      .lookup_table       (lookup_table),
+      .exposure_table     (exposure_table),
+      .position_table     (position_table),
+      .book_table         (book_table),
+      .lists_table        (lists_table),
+      .throttle_table     (throttle_table)
   );
 
   // report fields are taken with the keys and used when the report's price is valid
@@ -341,12 +407,13 @@ module ptg_control
   end
 
   // parity events, logged in this order: order, report template or session, report state entry,
-  // list maintenance, free list, host read
+  // list maintenance, free list, cancel layout, host read
   logic order_parity_hit;
   logic report_parity_hit;
   logic state_parity_hit;
   logic list_parity_hit;
   logic free_parity_hit;
+  logic cancel_parity_hit;
   logic first_valid;
   table_e first_table;
   logic [TABLE_INDEX_WIDTH-1:0] first_index;
@@ -357,6 +424,7 @@ module ptg_control
   assign state_parity_hit = report_parity.event_valid;
   assign list_parity_hit = list_parity.event_valid;
   assign free_parity_hit = free_parity.event_valid;
+  assign cancel_parity_hit = cancel_parity_event;
 
   always_comb begin
     first_valid = 1'b1;
@@ -378,6 +446,9 @@ module ptg_control
     end else if (free_parity_hit) begin
       first_table = free_parity.table_id;
       first_index = free_parity.index;
+    end else if (cancel_parity_hit) begin
+      first_table = cancel_parity_table;
+      first_index = cancel_parity_index;
     end else if (!host_parity_event) begin
       first_valid = 1'b0;
     end
@@ -396,10 +467,33 @@ module ptg_control
       first_index_q <= '0;
     end else begin
       parity_add_q  <= 3'(order_parity_hit) + 3'(report_parity_hit) + 3'(state_parity_hit)
-          + 3'(list_parity_hit) + 3'(free_parity_hit) + 3'(host_parity_event);
+          + 3'(list_parity_hit) + 3'(free_parity_hit) + 3'(cancel_parity_hit)
+          + 3'(host_parity_event);
       first_valid_q <= first_valid;
       first_table_q <= first_table;
       first_index_q <= first_index;
+    end
+  end
+
+  // COUNTER_CLEAR reaches each counter through its own registered copy, a cycle after the write.
+  // The counter then restarts from the increment of that cycle, so the events counted are the
+  // same as for a clear in the write cycle.
+  localparam int ClearVerdict = 0;
+  localparam int ClearReportsInvalid = NUM_REASONS;
+  localparam int ClearReportsUnknown = NUM_REASONS + 1;
+  localparam int ClearReportsByKind = NUM_REASONS + 2;
+  localparam int ClearParity = ClearReportsByKind + NUM_REPORT_KINDS;
+  localparam int ClearCancels = ClearParity + 1;
+  localparam int ClearCopies = ClearCancels + 1;
+
+  logic [ClearCopies-1:0] clear_copy;
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_copy <= '0;
+    end else begin
+      clear_copy <= {ClearCopies{counter_clear}};
     end
   end
 
@@ -415,8 +509,8 @@ module ptg_control
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       parity_count <= '0;
-    end else if (counter_clear) begin
-      parity_count <= '0;
+    end else if (clear_copy[ClearParity]) begin
+      parity_count <= 32'(parity_add_q);
     end else begin
       parity_count <= parity_count + 32'(parity_add_q);
     end
@@ -460,27 +554,31 @@ module ptg_control
   // interrupts
   logic irq_parity;
   logic irq_kill;
+  logic irq_pass_done;
   logic [IrqBits-1:0] irq_mask;
   logic [IrqBits-1:0] irq_status;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      irq_parity <= 1'b0;
-      irq_kill   <= 1'b0;
-      irq_mask   <= '0;
+      irq_parity    <= 1'b0;
+      irq_kill      <= 1'b0;
+      irq_pass_done <= 1'b0;
+      irq_mask      <= '0;
     end else begin
       // A log clear in the same cycle must not swallow the interrupt of an event that found the
       // log empty.
       irq_parity <= (irq_parity && !(irq_status_write && write_data[0]))
           || (first_valid_q && !log_valid);
       irq_kill <= (irq_kill && !(irq_status_write && write_data[1])) || kill.changed;
+      irq_pass_done <= (irq_pass_done && !(irq_status_write && write_data[2]))
+          || (MASS_CANCEL_EN && pass_status.pass_done);
       if (irq_mask_write) begin
         irq_mask <= write_data[IrqBits-1:0];
       end
     end
   end
 
-  assign irq_status = {1'b0, irq_kill, irq_parity};
+  assign irq_status = {irq_pass_done, irq_kill, irq_parity};
   assign irq = rst_n && |(irq_status & irq_mask);
 
   // kill registers
@@ -504,10 +602,12 @@ module ptg_control
   logic state_invalid_hit;
   logic report_unknown_hit;
   logic [NUM_REPORT_KINDS-1:0] report_kind_hit;
+  logic cancel_built_hit;
   logic [31:0] verdict_count[NUM_REASONS];
   logic [31:0] reports_invalid;
   logic [31:0] reports_unknown;
   logic [31:0] reports_by_kind[NUM_REPORT_KINDS];
+  logic [31:0] cancels_generated;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -516,6 +616,7 @@ module ptg_control
       state_invalid_hit  <= 1'b0;
       report_unknown_hit <= 1'b0;
       report_kind_hit    <= '0;
+      cancel_built_hit   <= 1'b0;
     end else begin
       for (int r = 0; r < NUM_REASONS; r++) begin
         verdict_hit[r] <= verdict.valid && verdict.reason == reason_e'(r);
@@ -527,11 +628,13 @@ module ptg_control
         report_kind_hit[k] <= report_record.price_valid && !report_record.report_invalid
             && int'(report_kind) == k;
       end
+      cancel_built_hit <= MASS_CANCEL_EN && pass_status.cancel_built;
     end
   end
 
+  // a counter's base is zero in the cycle of its clear copy
   always_ff @(posedge clk) begin
-    if (!rst_n || counter_clear) begin
+    if (!rst_n) begin
       for (int r = 0; r < NUM_REASONS; r++) begin
         verdict_count[r] <= '0;
       end
@@ -540,22 +643,29 @@ module ptg_control
       for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
         reports_by_kind[k] <= '0;
       end
+      cancels_generated <= '0;
     end else begin
       for (int r = 0; r < NUM_REASONS; r++) begin
-        verdict_count[r] <= verdict_count[r] + 32'(verdict_hit[r]);
+        verdict_count[r] <= (clear_copy[ClearVerdict+r] ? '0 : verdict_count[r])
+            + 32'(verdict_hit[r]);
       end
-      reports_invalid <= reports_invalid + 32'(report_invalid_hit) + 32'(state_invalid_hit);
-      reports_unknown <= reports_unknown + 32'(report_unknown_hit);
+      reports_invalid <= (clear_copy[ClearReportsInvalid] ? '0 : reports_invalid)
+          + 32'(report_invalid_hit) + 32'(state_invalid_hit);
+      reports_unknown <= (clear_copy[ClearReportsUnknown] ? '0 : reports_unknown)
+          + 32'(report_unknown_hit);
       for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
-        reports_by_kind[k] <= reports_by_kind[k] + 32'(report_kind_hit[k]);
+        reports_by_kind[k] <= (clear_copy[ClearReportsByKind+k] ? '0 : reports_by_kind[k])
+            + 32'(report_kind_hit[k]);
       end
+      cancels_generated <= (clear_copy[ClearCancels] ? '0 : cancels_generated)
+          + 32'(cancel_built_hit);
     end
   end
 
   // read mux, registered in the host interface
-  // CANCELS_GENERATED reads zero until the cancel generator exists
   localparam int CounterWords = 64;
   localparam int VerdictWord = int'(OffsetVerdictCount[7:2]);
+  localparam int CancelsGeneratedWord = int'(OffsetCancelsGenerated[7:2]);
   localparam int ReportsInvalidWord = int'(OffsetReportsInvalid[7:2]);
   localparam int ReportsUnknownWord = int'(OffsetReportsUnknown[7:2]);
   localparam int ReportsByKindWord = int'(OffsetReportsByKind[7:2]);
@@ -570,8 +680,9 @@ module ptg_control
     for (int r = 0; r < NUM_REASONS; r++) begin
       counter_words[VerdictWord+r] = verdict_count[r];
     end
-    counter_words[ReportsInvalidWord] = reports_invalid;
-    counter_words[ReportsUnknownWord] = reports_unknown;
+    counter_words[CancelsGeneratedWord] = cancels_generated;
+    counter_words[ReportsInvalidWord]   = reports_invalid;
+    counter_words[ReportsUnknownWord]   = reports_unknown;
     for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
       counter_words[ReportsByKindWord+k] = reports_by_kind[k];
     end
@@ -595,7 +706,13 @@ module ptg_control
       OffsetParityLog: read_data = {log_valid, 2'd0, log_table, 4'd0, log_index};
       OffsetParityInject: read_data = {23'd0, inject_arm_q, 3'd0, inject_table_q};
       OffsetTableIndex: read_data = 32'(table_index);
-      OffsetKillStatus: read_data = {31'd0, kill.global_kill};
+      OffsetKillStatus:
+      read_data = {
+        29'd0,
+        MASS_CANCEL_EN && pass_status.pass_pending,
+        MASS_CANCEL_EN && pass_status.pass_active,
+        kill.global_kill
+      };
       OffsetSessionKillLow: read_data = kill.session_kill[31:0];
       OffsetSessionKillHigh: read_data = kill.session_kill[63:32];
       OffsetAccountKillIndex: read_data = 32'(kill_account_index);

@@ -29,8 +29,13 @@ rtl/if/ptg_cancel_layout_if.sv
 rtl/if/ptg_pass_status_if.sv
 rtl/if/ptg_drain_if.sv
 rtl/if/ptg_cancel_order_if.sv
+rtl/if/ptg_account_read_if.sv
+rtl/if/ptg_walk_kill_if.sv
+rtl/if/ptg_walk_list_if.sv
+rtl/if/ptg_walk_order_if.sv
 rtl/ptg_ram_sp.sv
 rtl/ptg_fifo.sv
+rtl/ptg_cancel_builder.sv
 rtl/ptg_mul_sat.sv
 rtl/ptg_framer.sv
 rtl/ptg_hold_line.sv
@@ -44,6 +49,7 @@ rtl/ptg_egress.sv
 rtl/ptg_notice.sv
 rtl/ptg_audit.sv
 rtl/ptg_axil.sv
+rtl/ptg_cancel_layout_read.sv
 rtl/ptg_table_access.sv
 rtl/ptg_control.sv
 rtl/ptg_free_list.sv
@@ -56,7 +62,11 @@ rtl/ptg_book.sv
 rtl/ptg_exposure_store.sv
 rtl/ptg_exposure.sv
 rtl/ptg_position.sv
+rtl/ptg_throttle.sv
 rtl/ptg_scope_lists_table.sv
 rtl/ptg_scope_lists.sv
+rtl/ptg_cancel_gen_marks.sv
+rtl/ptg_cancel_gen_visit.sv
+rtl/ptg_cancel_gen.sv
 rtl/ptg_sequencer.sv
 rtl/ptg_gate.sv

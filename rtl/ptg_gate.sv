@@ -131,6 +131,22 @@ module ptg_gate
   ptg_kill_host_if kill_host ();
   ptg_report_event_if report_event ();
 
+  ptg_session_if throttle_session ();
+  ptg_result_if throttle_result ();
+  ptg_account_read_if account_read ();
+  ptg_table_if throttle_table ();
+  ptg_ctrl_if throttle_ctrl ();
+
+  ptg_walk_kill_if walk_kill ();
+  ptg_walk_list_if walk_list ();
+  ptg_walk_order_if walk_order ();
+  ptg_cancel_order_if cancel_order ();
+  ptg_cancel_layout_if cancel_layout ();
+  ptg_cancel_if cancel ();
+  ptg_cancel_record_if cancel_record ();
+  ptg_pass_status_if pass_status ();
+  ptg_drain_if drain ();
+
   // order ingress
   ptg_framer #(
       .ORDER_SIDE(1'b1)
@@ -186,7 +202,8 @@ module ptg_gate
       .s_ref_price     (s_ref_price),
       .status          (status),
       .ctrl            (lookup_ctrl),
-      .table_access    (lookup_table)
+      .table_access    (lookup_table),
+      .account_read    (account_read)
   );
 
   ptg_checks u_checks (
@@ -201,16 +218,23 @@ module ptg_gate
   );
 
   ptg_kill #(
-      .NUM_ACCOUNTS(NUM_ACCOUNTS)
+      .NUM_ACCOUNTS  (NUM_ACCOUNTS),
+      .MASS_CANCEL_EN(MASS_CANCEL_EN)
   ) u_kill (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .pipeline(kill_pipeline),
-      .host    (kill_host)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pipeline   (kill_pipeline),
+      .host       (kill_host),
+      .order_frame(order_frame),
+      .drain      (drain),
+      .walk       (walk_kill),
+      .pass_status(pass_status)
   );
 
   // state core
-  ptg_sequencer u_sequencer (
+  ptg_sequencer #(
+      .RATIO_EN(RATIO_EN)
+  ) u_sequencer (
       .clk            (clk),
       .rst_n          (rst_n),
       .order_frame    (order_frame),
@@ -221,6 +245,7 @@ module ptg_gate
       .book_result    (book_result),
       .exposure_result(exposure_result),
       .position_result(position_result),
+      .throttle_result(throttle_result),
       .commit         (commit),
       .report_event   (report_event),
       .report_parity  (report_parity),
@@ -231,7 +256,8 @@ module ptg_gate
       .NUM_ACCOUNTS    (NUM_ACCOUNTS),
       .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
       .NUM_ORDERS      (NUM_ORDERS),
-      .NUM_BOOK_BUCKETS(NUM_BOOK_BUCKETS)
+      .NUM_BOOK_BUCKETS(NUM_BOOK_BUCKETS),
+      .MASS_CANCEL_EN  (MASS_CANCEL_EN)
   ) u_book (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -245,7 +271,8 @@ module ptg_gate
       .result       (book_result),
       .table_access (book_table),
       .free_parity  (free_parity),
-      .ctrl         (book_ctrl)
+      .ctrl         (book_ctrl),
+      .walk         (walk_order)
   );
 
   ptg_exposure #(
@@ -282,16 +309,99 @@ module ptg_gate
   );
 
   ptg_scope_lists #(
-      .NUM_ACCOUNTS(NUM_ACCOUNTS),
-      .NUM_ORDERS  (NUM_ORDERS)
+      .NUM_ACCOUNTS  (NUM_ACCOUNTS),
+      .NUM_ORDERS    (NUM_ORDERS),
+      .MASS_CANCEL_EN(MASS_CANCEL_EN)
   ) u_scope_lists (
       .clk         (clk),
       .rst_n       (rst_n),
       .list        (list_change),
       .table_access(lists_table),
       .parity      (list_parity),
-      .ctrl        (lists_ctrl)
+      .ctrl        (lists_ctrl),
+      .walk        (walk_list)
   );
+
+  ptg_throttle #(
+      .NUM_ACCOUNTS(NUM_ACCOUNTS),
+      .RATIO_EN    (RATIO_EN)
+  ) u_throttle (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .order_record    (order_record),
+      .config_in       (order_config),
+      .check           (order_check),
+      .throttle_session(throttle_session),
+      .report_record   (report_record),
+      .prefetch        (prefetch),
+      .account_read    (account_read),
+      .commit          (commit),
+      .result          (throttle_result),
+      .table_access    (throttle_table),
+      .ctrl            (throttle_ctrl)
+  );
+
+  // mass cancel
+  if (MASS_CANCEL_EN) begin : g_mass_cancel
+    ptg_cancel_gen #(
+        .NUM_ACCOUNTS(NUM_ACCOUNTS),
+        .NUM_ORDERS  (NUM_ORDERS)
+    ) u_cancel_gen (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .pass  (walk_kill),
+        .list  (walk_list),
+        .store (walk_order),
+        .cancel(cancel_order)
+    );
+
+    ptg_cancel_builder u_cancel_builder (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .time_ns(time_ns),
+        .visit  (cancel_order),
+        .layout (cancel_layout),
+        .cancel (cancel),
+        .record (cancel_record)
+    );
+  end else begin : g_no_mass_cancel
+    assign walk_kill.pass_take = 1'b0;
+    assign walk_kill.visit_session = '0;
+    assign walk_kill.visit_account = '0;
+    assign walk_kill.pass_active = 1'b0;
+    assign walk_kill.pass_done = 1'b0;
+    assign walk_kill.cancel_built = 1'b0;
+    assign walk_list.read = 1'b0;
+    assign walk_list.read_head = 1'b0;
+    assign walk_list.read_account = 1'b0;
+    assign walk_list.read_index = '0;
+    assign walk_order.read = 1'b0;
+    assign walk_order.slot = '0;
+    assign cancel_order.pass_start = 1'b0;
+    assign cancel_order.valid = 1'b0;
+    assign cancel_order.ready = 1'b0;
+    assign cancel_order.order = '0;
+    assign cancel_layout.request = 1'b0;
+    assign cancel_layout.session = '0;
+    assign cancel.valid = 1'b0;
+    assign cancel.data = '0;
+    assign cancel.keep = '0;
+    assign cancel.last = 1'b0;
+    assign cancel.session = '0;
+    assign cancel.due = 1'b0;
+    assign cancel.waiting_beats = '0;
+    assign cancel_record.valid = 1'b0;
+    assign cancel_record.session = '0;
+    assign cancel_record.template_index = '0;
+    assign cancel_record.kind = '0;
+    assign cancel_record.byte_count = '0;
+    assign cancel_record.clordid = '0;
+    assign cancel_record.account = '0;
+    assign cancel_record.instrument = '0;
+    assign cancel_record.quantity = '0;
+    assign cancel_record.price = '0;
+    assign cancel_record.timestamp = '0;
+  end
 
   // verdict and outputs
   ptg_verdict u_verdict (
@@ -302,6 +412,7 @@ module ptg_gate
       .book_result    (book_result),
       .exposure_result(exposure_result),
       .position_result(position_result),
+      .throttle_result(throttle_result),
       .verdict        (verdict),
       .order_parity   (order_parity)
   );
@@ -312,6 +423,8 @@ module ptg_gate
       .held    (held_beat),
       .verdict (verdict),
       .credit  (credit),
+      .cancel  (cancel),
+      .drain   (drain),
       .m_tvalid(m_egress_tvalid),
       .m_tready(m_egress_tready),
       .m_tdata (m_egress_tdata),
@@ -337,16 +450,17 @@ module ptg_gate
   ptg_audit #(
       .ENABLE(AUDIT_EN)
   ) u_audit (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .frame   (order_frame),
-      .verdict (verdict),
-      .credit  (credit),
-      .m_tvalid(m_audit_tvalid),
-      .m_tready(m_audit_tready),
-      .m_tdata (m_audit_tdata),
-      .m_tkeep (m_audit_tkeep),
-      .m_tlast (m_audit_tlast)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .frame        (order_frame),
+      .verdict      (verdict),
+      .credit       (credit),
+      .cancel_record(cancel_record),
+      .m_tvalid     (m_audit_tvalid),
+      .m_tready     (m_audit_tready),
+      .m_tdata      (m_audit_tdata),
+      .m_tkeep      (m_audit_tkeep),
+      .m_tlast      (m_audit_tlast)
   );
 
   // report ingress
@@ -420,24 +534,30 @@ module ptg_gate
       .report_templates(report_templates),
       .order_session   (order_session),
       .report_session  (report_session),
+      .throttle_session(throttle_session),
+      .cancel_layout   (cancel_layout),
       .lookup_ctrl     (lookup_ctrl),
       .book_ctrl       (book_ctrl),
       .exposure_ctrl   (exposure_ctrl),
       .position_ctrl   (position_ctrl),
       .lists_ctrl      (lists_ctrl),
+      .throttle_ctrl   (throttle_ctrl),
       .lookup_table    (lookup_table),
       .exposure_table  (exposure_table),
       .position_table  (position_table),
       .book_table      (book_table),
       .lists_table     (lists_table),
+      .throttle_table  (throttle_table),
       .order_parity    (order_parity),
       .report_parity   (report_parity),
       .list_parity     (list_parity),
       .free_parity     (free_parity),
       .report_event    (report_event),
       .kill            (kill_host),
+      .pass_status     (pass_status),
       .verdict         (verdict),
-      .report_record   (report_record)
+      .report_record   (report_record),
+      .report_frame    (report_frame)
   );
 
 endmodule

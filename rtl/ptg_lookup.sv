@@ -4,17 +4,18 @@ module ptg_lookup
     parameter int NUM_ACCOUNTS    = DEFAULT_ACCOUNTS,
     parameter int NUM_INSTRUMENTS = DEFAULT_INSTRUMENTS
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-           ptg_record_if.sink                             record,
-           ptg_config_if.source                           config_out,
-    input  logic                                          s_ref_valid,
-    output logic                                          s_ref_ready,
-    input  logic                [INSTRUMENT_ID_WIDTH-1:0] s_ref_instrument,
-    input  logic                [        PRICE_WIDTH-1:0] s_ref_price,
-           ptg_status_if.unit                             status,
-           ptg_ctrl_if.unit                               ctrl,
-           ptg_table_if.owner                             table_access
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+           ptg_record_if.sink                                       record,
+           ptg_config_if.source                                     config_out,
+    input  logic                                                    s_ref_valid,
+    output logic                                                    s_ref_ready,
+    input  logic                          [INSTRUMENT_ID_WIDTH-1:0] s_ref_instrument,
+    input  logic                          [        PRICE_WIDTH-1:0] s_ref_price,
+           ptg_status_if.unit                                       status,
+           ptg_ctrl_if.unit                                         ctrl,
+           ptg_table_if.owner                                       table_access,
+           ptg_account_read_if.table_side                           account_read
 );
 
   localparam int AccountIndexWidth = $clog2(NUM_ACCOUNTS);
@@ -144,9 +145,39 @@ module ptg_lookup
     end
   end
 
+  // Report reads of the account config wait at most one cycle for an order read, because order
+  // reads are at least six cycles apart.
+  logic                           report_pending;
+  logic                           report_issue;
+  logic [AccountAddressWidth-1:0] report_address;
+  logic [         RamLatency-1:0] report_stage;
+
+  assign report_issue = report_pending && !order_issue && !sweep_active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_pending <= 1'b0;
+      report_stage   <= '0;
+    end else begin
+      if (account_read.request) begin
+        report_pending <= 1'b1;
+      end else if (report_issue) begin
+        report_pending <= 1'b0;
+      end
+      report_stage <= {report_stage[RamLatency-2:0], report_issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (account_read.request) begin
+      report_address <= {account_read.bank, account_read.account[AccountIndexWidth-1:0]};
+    end
+  end
+
   logic ref_deferred;
 
-  assign host_issue = host_pending && !order_issue && !ref_deferred && !sweep_active;
+  assign host_issue = host_pending && !order_issue && !ref_deferred && !sweep_active
+      && !(report_issue && host_table == TABLE_ACCOUNT_CONFIG);
 
   // the stream stays closed while a host access of its table waits for the RAM
   assign host_reference_next =
@@ -242,16 +273,17 @@ module ptg_lookup
     end
   end
 
-  // RAM claims in priority order: sweep, order, host, deferred stream, stream
+  // RAM claims in priority order: sweep, order, report (account config only), host, deferred
+  // stream, stream
   logic [2:0] instrument_claim;
-  logic [2:0] account_claim;
+  logic [3:0] account_claim;
   logic [4:0] reference_claim;
 
   assign instrument_claim = {
     host_issue && host_table == TABLE_INSTRUMENT_CONFIG, order_issue, sweep_active
   };
   assign account_claim = {
-    host_issue && host_table == TABLE_ACCOUNT_CONFIG, order_issue, sweep_active
+    host_issue && host_table == TABLE_ACCOUNT_CONFIG, report_issue, order_issue, sweep_active
   };
   assign reference_claim = {
     ref_direct,
@@ -319,6 +351,9 @@ module ptg_lookup
     end else if (account_claim[1]) begin
       account_en = 1'b1;
     end else if (account_claim[2]) begin
+      account_en   = 1'b1;
+      account_addr = report_address;
+    end else if (account_claim[3]) begin
       account_en = 1'b1;
       account_we = host_write;
       account_addr = host_address[AccountAddressWidth-1:0];
@@ -441,6 +476,25 @@ module ptg_lookup
         config_out.reference_price <= '0;
         config_out.reference_parity_error <= 1'b0;
       end
+    end
+  end
+
+  // report read answer, a cycle after its data leaves the RAM
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      account_read.response <= 1'b0;
+    end else begin
+      account_read.response <= report_stage[RamLatency-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_stage[RamLatency-1]) begin
+      account_read.ratio_enable   <= account_entry.ratio_enable;
+      account_read.window_shift   <= account_entry.window_shift;
+      account_read.base_allowance <= account_entry.base_allowance;
+      account_read.fill_ratio     <= account_entry.fill_ratio;
+      account_read.parity_error   <= account_parity_error;
     end
   end
 

@@ -59,6 +59,11 @@ module ptg_ram_sp #(
   localparam int PADDED_WIDTH = COLUMNS * TILE_WIDTH;
   localparam int GROUPS = ceil_div(ROWS, ROWS_PER_GROUP);
 
+  // The address and write enable go to every column of a row, so a group keeps one copy of
+  // them per ROWS_PER_COPY rows to hold each flop to about MACROS_PER_COPY macro pins.
+  localparam int MACROS_PER_COPY = 8;
+  localparam int ROWS_PER_COPY = COLUMNS < MACROS_PER_COPY ? MACROS_PER_COPY / COLUMNS : 1;
+
   if (DEPTH < 1 || WIDTH < 1) begin : g_bad_shape
     $error("ptg_ram_sp needs DEPTH and WIDTH of at least 1");
   end
@@ -125,21 +130,38 @@ module ptg_ram_sp #(
       for (genvar group = 0; group < GROUPS; group++) begin : g_group
         localparam int FIRST = group * ROWS_PER_GROUP;
         localparam int COUNT = ROWS - FIRST < ROWS_PER_GROUP ? ROWS - FIRST : ROWS_PER_GROUP;
+        localparam int COPIES = ceil_div(COUNT, ROWS_PER_COPY);
 
-        logic [          COUNT-1:0] select_q;
-        logic                       read_q;
-        logic                       we_q;
-        logic [TILE_ADDR_WIDTH-1:0] tile_addr_q;
-        logic [          WIDTH-1:0] wdata_q;
-        logic [          COUNT-1:0] read_select_q;
+        logic [COUNT-1:0] select_q;
+        logic             read_q;
+        logic [WIDTH-1:0] wdata_q;
+        logic [COUNT-1:0] read_select_q;
 
         (* keep *)
         always_ff @(posedge clk) begin
-          select_q    <= row_select[FIRST+:COUNT];
-          read_q      <= en && !we;
-          we_q        <= we;
-          tile_addr_q <= tile_addr;
-          wdata_q     <= wdata;
+          select_q <= row_select[FIRST+:COUNT];
+          read_q   <= en && !we;
+          wdata_q  <= wdata;
+        end
+
+        for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+          localparam int COPY_FIRST = copy * ROWS_PER_COPY;
+          localparam int COPY_COUNT =
+              COUNT - COPY_FIRST < ROWS_PER_COPY ? COUNT - COPY_FIRST : ROWS_PER_COPY;
+
+          logic                       we_q;
+          logic [TILE_ADDR_WIDTH-1:0] tile_addr_q;
+
+          (* keep *)
+          always_ff @(posedge clk) begin
+            we_q        <= we;
+            tile_addr_q <= tile_addr;
+          end
+
+          for (genvar member = 0; member < COPY_COUNT; member++) begin : g_pins
+            assign macro_we[FIRST+COPY_FIRST+member]   = we_q;
+            assign macro_addr[FIRST+COPY_FIRST+member] = tile_addr_q;
+          end
         end
 
         // read mux select, held like the macro outputs between reads
@@ -151,8 +173,6 @@ module ptg_ram_sp #(
 
         for (genvar member = 0; member < COUNT; member++) begin : g_member
           assign macro_ce[FIRST+member] = select_q[member];
-          assign macro_we[FIRST+member] = we_q;
-          assign macro_addr[FIRST+member] = tile_addr_q;
           assign macro_wdata[FIRST+member] = PADDED_WIDTH'(wdata_q);
           assign read_row[FIRST+member] = read_select_q[member];
         end

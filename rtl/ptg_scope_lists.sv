@@ -2,15 +2,17 @@ module ptg_scope_lists
   import ptg_pkg::*;
 #(
     parameter int NUM_ACCOUNTS = DEFAULT_ACCOUNTS,
-    parameter int NUM_ORDERS   = DEFAULT_ORDERS
+    parameter int NUM_ORDERS = DEFAULT_ORDERS,
+    parameter bit MASS_CANCEL_EN = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
 
-    ptg_list_if.lists    list,
-    ptg_table_if.owner   table_access,
-    ptg_parity_if.source parity,
-    ptg_ctrl_if.unit     ctrl
+    ptg_list_if.lists      list,
+    ptg_table_if.owner     table_access,
+    ptg_parity_if.source   parity,
+    ptg_ctrl_if.unit       ctrl,
+    ptg_walk_list_if.lists walk
 );
 
   localparam int TABLE_LATENCY = 3;
@@ -329,6 +331,164 @@ module ptg_scope_lists
     end
   end
 
+  // walker reads
+  // A walker read takes a cycle in which its table has no read or queued write, and its answer
+  // leaves the unit four cycles after the issue, from whichever table it read.
+  typedef struct packed {
+    logic                        valid;
+    logic                        head;
+    logic                        account;
+    logic [ACCOUNT_ID_WIDTH-1:0] index;
+  } walk_step_t;
+
+  localparam int WALK_ANSWER_STAGE = TABLE_LATENCY + 1;
+
+  // the build without the walker leaves the walk outputs of the tables unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         walk_session_next_ready;
+  logic         walk_account_next_ready;
+  logic         walk_account_head_ready;
+  logic         walk_session_next_error;
+  logic         walk_account_next_error;
+  logic         walk_account_head_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         walk_session_next_read;
+  logic         walk_account_next_read;
+  logic         walk_account_head_read;
+  logic         event_next;
+  logic         untrusted;
+  table_index_t walk_event_index;
+  logic         walk_event_pending;
+
+  if (MASS_CANCEL_EN) begin : g_walk
+    logic                        walk_issue;
+    walk_step_t                  walk_answer_step;
+    walk_step_t                  walk_step         [1:WALK_ANSWER_STAGE];
+    logic                        walk_error;
+    logic       [WORD_WIDTH-1:0] walk_session_word;
+
+    always_comb begin
+      case ({
+        walk.read_head, walk.read_account
+      })
+        2'b10:   walk.ready = 1'b1;
+        2'b11:   walk.ready = walk_account_head_ready;
+        2'b00:   walk.ready = walk_session_next_ready;
+        default: walk.ready = walk_account_next_ready;
+      endcase
+    end
+
+    assign walk_issue = walk.read && walk.ready;
+    assign walk_session_next_read = walk_issue && !walk.read_head && !walk.read_account;
+    assign walk_account_next_read = walk_issue && !walk.read_head && walk.read_account;
+    assign walk_account_head_read = walk_issue && walk.read_head && walk.read_account;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int stage = 1; stage <= WALK_ANSWER_STAGE; stage++) begin
+          walk_step[stage] <= '0;
+        end
+      end else begin
+        walk_step[1] <= '{
+            valid: walk_issue,
+            head: walk.read_head,
+            account: walk.read_account,
+            index: walk.read_index
+        };
+        for (int stage = 2; stage <= WALK_ANSWER_STAGE; stage++) begin
+          walk_step[stage] <= walk_step[stage-1];
+        end
+      end
+    end
+
+    // session heads sampled a cycle before the answer, as the tables forward their writes
+    always_ff @(posedge clk) begin
+      walk_session_word <= session_head_word[walk_step[TABLE_LATENCY].index[SESSION_WIDTH-1:0]];
+    end
+
+    assign walk_answer_step = walk_step[WALK_ANSWER_STAGE];
+
+    always_comb begin
+      case ({
+        walk_answer_step.head, walk_answer_step.account
+      })
+        2'b10: begin
+          walk.answer_link = walk_session_word[LINK_WIDTH-1:0];
+          walk_error = ^walk_session_word;
+        end
+        2'b11: begin
+          walk.answer_link = account_head;
+          walk_error = walk_account_head_error;
+        end
+        2'b00: begin
+          walk.answer_link = session_next;
+          walk_error = walk_session_next_error;
+        end
+        default: begin
+          walk.answer_link = account_next;
+          walk_error = walk_account_next_error;
+        end
+      endcase
+    end
+
+    assign walk.answer = walk_answer_step.valid;
+    assign walk.answer_error = walk_answer_step.valid && walk_error;
+
+    // a walker event waits while a maintenance event takes the cycle
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        walk_event_pending <= 1'b0;
+      end else if (walk.answer_error) begin
+        walk_event_pending <= 1'b1;
+      end else if (!event_next) begin
+        walk_event_pending <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (walk.answer_error) begin
+        if (!walk_answer_step.head) begin
+          walk_event_index <= table_index_t'(walk_answer_step.index[SLOT_ADDRESS_WIDTH-1:0]);
+        end else if (!walk_answer_step.account) begin
+          walk_event_index <= SESSION_HEAD_BASE
+              + table_index_t'(walk_answer_step.index[SESSION_WIDTH-1:0]);
+        end else begin
+          walk_event_index <= ACCOUNT_HEAD_BASE
+              + table_index_t'(walk_answer_step.index[ACCOUNT_ADDRESS_WIDTH-1:0]);
+        end
+      end
+    end
+
+    // unlinks in commit order
+    assign walk.remove = operation[UPDATE_STAGE].remove;
+    assign walk.remove_slot = operation[UPDATE_STAGE].slot;
+    assign walk.remove_session = operation[UPDATE_STAGE].session;
+    assign walk.remove_account = operation[UPDATE_STAGE].account;
+    assign walk.remove_links = '{
+            account_prev: account_previous,
+            account_next: account_next,
+            session_prev: session_previous,
+            session_next: session_next
+        };
+    assign walk.untrusted = untrusted;
+  end else begin : g_no_walk
+    assign walk.ready = 1'b0;
+    assign walk.answer = 1'b0;
+    assign walk.answer_link = '0;
+    assign walk.answer_error = 1'b0;
+    assign walk.remove = 1'b0;
+    assign walk.remove_slot = '0;
+    assign walk.remove_session = '0;
+    assign walk.remove_account = '0;
+    assign walk.remove_links = '0;
+    assign walk.untrusted = 1'b0;
+    assign walk_session_next_read = 1'b0;
+    assign walk_account_next_read = 1'b0;
+    assign walk_account_head_read = 1'b0;
+    assign walk_event_pending = 1'b0;
+    assign walk_event_index = '0;
+  end
+
   // tables
   ptg_scope_lists_table #(
       .DEPTH        (NUM_ORDERS),
@@ -343,6 +503,10 @@ module ptg_scope_lists
       .read_address     (link_read_address),
       .read_link        (session_next),
       .read_parity_error(session_next_error),
+      .walk_read        (walk_session_next_read),
+      .walk_address     (slot_address_t'(walk.read_index)),
+      .walk_ready       (walk_session_next_ready),
+      .walk_parity_error(walk_session_next_error),
       .write            (session_next_write),
       .write_address    (session_next_address),
       .write_link       (session_next_link)
@@ -361,6 +525,13 @@ module ptg_scope_lists
       .read_address     (link_read_address),
       .read_link        (session_previous),
       .read_parity_error(session_previous_error),
+      // the walker follows next links only
+      .walk_read        (1'b0),
+      .walk_address     ('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .walk_ready       (),
+      .walk_parity_error(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .write            (session_previous_write),
       .write_address    (session_previous_address),
       .write_link       (session_previous_link)
@@ -379,6 +550,10 @@ module ptg_scope_lists
       .read_address     (link_read_address),
       .read_link        (account_next),
       .read_parity_error(account_next_error),
+      .walk_read        (walk_account_next_read),
+      .walk_address     (slot_address_t'(walk.read_index)),
+      .walk_ready       (walk_account_next_ready),
+      .walk_parity_error(walk_account_next_error),
       .write            (account_next_write),
       .write_address    (account_next_address),
       .write_link       (account_next_link)
@@ -397,6 +572,13 @@ module ptg_scope_lists
       .read_address     (link_read_address),
       .read_link        (account_previous),
       .read_parity_error(account_previous_error),
+      // the walker follows next links only
+      .walk_read        (1'b0),
+      .walk_address     ('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .walk_ready       (),
+      .walk_parity_error(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .write            (account_previous_write),
       .write_address    (account_previous_address),
       .write_link       (account_previous_link)
@@ -415,6 +597,10 @@ module ptg_scope_lists
       .read_address     (head_read_address),
       .read_link        (account_head),
       .read_parity_error(account_head_error),
+      .walk_read        (walk_account_head_read),
+      .walk_address     (account_address_t'(walk.read_index)),
+      .walk_ready       (walk_account_head_ready),
+      .walk_parity_error(walk_account_head_error),
       .write            (account_head_write),
       .write_address    (account_head_address),
       .write_link       (account_head_link)
@@ -422,7 +608,6 @@ module ptg_scope_lists
 
   // parity event, lowest index of the operation
   logic                         link_error;
-  logic                         event_next;
   logic                         event_valid;
   logic [TABLE_INDEX_WIDTH-1:0] event_index;
 
@@ -435,24 +620,24 @@ module ptg_scope_lists
     if (!rst_n) begin
       event_valid <= 1'b0;
     end else begin
-      event_valid <= event_next;
+      event_valid <= event_next || walk_event_pending;
     end
   end
 
-  // Once a maintenance read has found bad parity, the links may be wrong anywhere, so the lists
-  // stay untrusted until reset. The mass-cancel walker reads this bit.
-  logic untrusted;
-
+  // Once a maintenance or walker read has found bad parity, the links may be wrong anywhere, so
+  // the lists stay untrusted until reset and the walker scans the order store instead.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       untrusted <= 1'b0;
-    end else if (event_next) begin
+    end else if (event_next || walk.answer_error) begin
       untrusted <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (operation[UPDATE_STAGE].remove) begin
+    if (!event_next && walk_event_pending) begin
+      event_index <= walk_event_index;
+    end else if (operation[UPDATE_STAGE].remove) begin
       event_index <= table_index_t'(operation[UPDATE_STAGE].slot);
     end else if (session_head_error) begin
       event_index <= SESSION_HEAD_BASE + table_index_t'(operation[UPDATE_STAGE].session);

@@ -19,6 +19,12 @@ module ptg_scope_lists_table
     output link_t                     read_link,
     output logic                      read_parity_error,
 
+    // walker read at the lowest priority, issued only while walk_ready is high
+    input  logic                     walk_read,
+    input  logic [ADDRESS_WIDTH-1:0] walk_address,
+    output logic                     walk_ready,
+    output logic                     walk_parity_error,
+
     // writes of one operation, port 0 first
     input logic  [1:0]                    write,
     input logic  [1:0][ADDRESS_WIDTH-1:0] write_address,
@@ -162,7 +168,8 @@ module ptg_scope_lists_table
   logic [   WORD_WIDTH-1:0] ram_write_word;
   logic [   WORD_WIDTH-1:0] ram_read_word;
 
-  assign ram_enable = clear || read || issue;
+  assign walk_ready = !clear && !read && !pending;
+  assign ram_enable = clear || read || walk_read || issue;
   assign ram_write  = clear || issue;
 
   always_comb begin
@@ -171,6 +178,9 @@ module ptg_scope_lists_table
       ram_write_word = '0;
     end else if (read) begin
       ram_address    = read_address;
+      ram_write_word = issue_word;
+    end else if (walk_read) begin
+      ram_address    = walk_address;
       ram_write_word = issue_word;
     end else begin
       ram_address    = issue_address;
@@ -193,21 +203,25 @@ module ptg_scope_lists_table
 
   // read address trail, aligned with the ram data
   logic [LATENCY-1:0] lookup_trail;
+  logic [LATENCY-1:0] walk_trail;
   logic [ADDRESS_WIDTH-1:0] lookup_address_trail[LATENCY];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lookup_trail <= '0;
+      walk_trail   <= '0;
     end else begin
       lookup_trail[0] <= read && !clear;
+      walk_trail[0]   <= walk_read;
       for (int stage = 1; stage < LATENCY; stage++) begin
         lookup_trail[stage] <= lookup_trail[stage-1];
+        walk_trail[stage]   <= walk_trail[stage-1];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    lookup_address_trail[0] <= read_address;
+    lookup_address_trail[0] <= read ? read_address : walk_address;
     for (int stage = 1; stage < LATENCY; stage++) begin
       lookup_address_trail[stage] <= lookup_address_trail[stage-1];
     end
@@ -234,8 +248,10 @@ module ptg_scope_lists_table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_parity_error <= 1'b0;
+      walk_parity_error <= 1'b0;
     end else begin
       read_parity_error <= lookup_trail[LATENCY-1] && !lookup_hit && ^ram_read_word;
+      walk_parity_error <= walk_trail[LATENCY-1] && !lookup_hit && ^ram_read_word;
     end
   end
 

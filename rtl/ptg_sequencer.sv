@@ -1,6 +1,8 @@
 module ptg_sequencer
   import ptg_pkg::*;
-(
+#(
+    parameter bit RATIO_EN = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -12,6 +14,7 @@ module ptg_sequencer
     ptg_result_if.merge        book_result,
     ptg_result_if.merge        exposure_result,
     ptg_result_if.merge        position_result,
+    ptg_result_if.merge        throttle_result,
     ptg_commit_if.sequencer    commit,
     ptg_report_event_if.source report_event,
     ptg_parity_if.source       report_parity,
@@ -174,13 +177,15 @@ module ptg_sequencer
   end
 
   // report decision in C0 + 2, from the registered results
-  // A report uses its exposure and position entries only when it applies to its order, so their
-  // parity counts only for a report that the book did not mark unknown.
+  // A report uses its exposure and position entries, and a fill its account config and account
+  // throttle entries, only when it applies to its order, so their parity counts only for a report
+  // that the book did not mark unknown.
   logic report_done;
   logic report_valid;
   logic book_bad;
   logic exposure_bad;
   logic position_bad;
+  logic throttle_bad;
   logic state_bad;
   logic report_bad;
   logic report_apply;
@@ -190,7 +195,8 @@ module ptg_sequencer
   assign book_bad = book_result.parity_error;
   assign exposure_bad = exposure_result.parity_error && !book_result.unknown;
   assign position_bad = position_result.parity_error && !book_result.unknown;
-  assign state_bad = exposure_bad || position_bad;
+  assign throttle_bad = RATIO_EN && throttle_result.parity_error && !book_result.unknown;
+  assign state_bad = exposure_bad || position_bad || throttle_bad;
   assign report_bad = report_valid && (book_bad || state_bad);
   assign report_apply = report_valid && !book_result.unknown && !book_bad && !state_bad;
 
@@ -211,13 +217,27 @@ module ptg_sequencer
 
   assign report_parity.event_valid = report_done && report_bad;
 
+  // lowest table first: account config, exposure, position, order store, account throttle, book
+  // index
+  logic throttle_config_bad;
+  logic book_store_bad;
+
+  assign throttle_config_bad = throttle_bad && throttle_result.parity_table == TABLE_ACCOUNT_CONFIG;
+  assign book_store_bad = book_bad && book_result.parity_table < TABLE_ACCOUNT_THROTTLE;
+
   always_comb begin
-    if (exposure_bad) begin
+    if (throttle_config_bad) begin
+      report_parity.table_id = throttle_result.parity_table;
+      report_parity.index    = throttle_result.parity_index;
+    end else if (exposure_bad) begin
       report_parity.table_id = exposure_result.parity_table;
       report_parity.index    = exposure_result.parity_index;
     end else if (position_bad) begin
       report_parity.table_id = position_result.parity_table;
       report_parity.index    = position_result.parity_index;
+    end else if (throttle_bad && !book_store_bad) begin
+      report_parity.table_id = throttle_result.parity_table;
+      report_parity.index    = throttle_result.parity_index;
     end else begin
       report_parity.table_id = book_result.parity_table;
       report_parity.index    = book_result.parity_index;

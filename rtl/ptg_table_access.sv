@@ -2,6 +2,8 @@ module ptg_table_access
   import ptg_pkg::*;
   import ptg_table_layout_pkg::*;
 #(
+    parameter bit MASS_CANCEL_EN       = 1'b1,
+    parameter bit RATIO_EN             = 1'b1,
     parameter int NUM_ACCOUNTS         = DEFAULT_ACCOUNTS,
     parameter int NUM_INSTRUMENTS      = DEFAULT_INSTRUMENTS,
     parameter int NUM_ORDERS           = DEFAULT_ORDERS,
@@ -37,16 +39,24 @@ module ptg_table_access
     output table_e                         parity_table,
     output logic   [TABLE_INDEX_WIDTH-1:0] parity_index,
 
+    // parity events of the cancel-layout reads
+    output logic                           cancel_parity_event,
+    output table_e                         cancel_parity_table,
+    output logic   [TABLE_INDEX_WIDTH-1:0] cancel_parity_index,
+
     // tables
-    ptg_template_if.table_side order_templates,
-    ptg_template_if.table_side report_templates,
-    ptg_session_if.table_side  order_session,
-    ptg_session_if.table_side  report_session,
-    ptg_table_if.host          lookup_table,
-    ptg_table_if.host          exposure_table,
-    ptg_table_if.host          position_table,
-    ptg_table_if.host          book_table,
-    ptg_table_if.host          lists_table
+    ptg_template_if.table_side   order_templates,
+    ptg_template_if.table_side   report_templates,
+    ptg_session_if.table_side    order_session,
+    ptg_session_if.table_side    report_session,
+    ptg_session_if.table_side    throttle_session,
+    ptg_cancel_layout_if.control cancel_layout,
+    ptg_table_if.host            lookup_table,
+    ptg_table_if.host            exposure_table,
+    ptg_table_if.host            position_table,
+    ptg_table_if.host            book_table,
+    ptg_table_if.host            lists_table,
+    ptg_table_if.host            throttle_table
 );
 
   localparam int EntryWidth = TABLE_ENTRY_WIDTH;
@@ -65,18 +75,37 @@ module ptg_table_access
       + NUM_ACCOUNTS);
   localparam logic [TABLE_INDEX_WIDTH-1:0] FirstHead = TABLE_INDEX_WIDTH'(NUM_ORDERS);
 
+  // flop tables, in table-id order: order templates, report templates, sessions, cancel images
+  localparam int FlopTables = 4;
+  localparam int FlopEntries[FlopTables] = '{
+      NUM_TEMPLATES,
+      NUM_TEMPLATES,
+      NUM_SESSIONS,
+      NUM_LAYOUTS
+  };
+  localparam int FlopWidths[FlopTables] = '{
+      TEMPLATE_WIDTH,
+      TEMPLATE_WIDTH,
+      SESSION_CONFIG_WIDTH,
+      CANCEL_IMAGE_WIDTH
+  };
+
+  localparam int FanoutLimit = SELECT_FANOUT;
+
   typedef enum logic [2:0] {
     OWNER_LOOKUP,
     OWNER_EXPOSURE,
     OWNER_POSITION,
     OWNER_BOOK,
-    OWNER_LISTS
+    OWNER_LISTS,
+    OWNER_THROTTLE
   } owner_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ACCESS_IDLE,
     ACCESS_START,
     ACCESS_REQUEST,
+    ACCESS_SELECT,
     ACCESS_FINISH
   } access_state_e;
 
@@ -86,10 +115,10 @@ module ptg_table_access
   always_comb begin
     case (command_table)
       ID_ORDER_TEMPLATE, ID_REPORT_TEMPLATE: command_entries = TemplateEntries;
-      ID_SESSION_CONFIG: command_entries = SessionEntries;
+      ID_SESSION_CONFIG, ID_SESSION_THROTTLE: command_entries = SessionEntries;
       ID_CANCEL_IMAGE: command_entries = CancelEntries;
       ID_INSTRUMENT_CONFIG, ID_REFERENCE_PRICE: command_entries = InstrumentEntries;
-      ID_ACCOUNT_CONFIG, ID_ACCOUNT_EXPOSURE: command_entries = AccountEntries;
+      ID_ACCOUNT_CONFIG, ID_ACCOUNT_EXPOSURE, ID_ACCOUNT_THROTTLE: command_entries = AccountEntries;
       ID_POSITION: command_entries = PositionEntries;
       ID_ORDER_STORE: command_entries = OrderEntries;
       ID_BOOK_INDEX: command_entries = BookEntries;
@@ -98,11 +127,11 @@ module ptg_table_access
     endcase
   end
 
-  // the book and the scope lists are read only
   logic command_read_only;
 
   assign command_read_only = command_table == ID_ORDER_STORE || command_table == ID_BOOK_INDEX
-      || command_table == ID_SCOPE_LIST;
+      || command_table == ID_SCOPE_LIST || command_table == ID_ACCOUNT_THROTTLE
+      || command_table == ID_SESSION_THROTTLE;
 
   owner_e command_owner;
 
@@ -112,6 +141,7 @@ module ptg_table_access
       ID_POSITION: command_owner = OWNER_POSITION;
       ID_ORDER_STORE, ID_BOOK_INDEX: command_owner = OWNER_BOOK;
       ID_SCOPE_LIST: command_owner = OWNER_LISTS;
+      ID_ACCOUNT_THROTTLE, ID_SESSION_THROTTLE: command_owner = OWNER_THROTTLE;
       default: command_owner = OWNER_LOOKUP;
     endcase
   end
@@ -139,8 +169,6 @@ module ptg_table_access
   logic execute;
   logic inject_hit;
   logic target_bank;
-  logic flop_write;
-  logic flop_read;
   logic request_done;
 
   assign access_banked = access_table <= ID_ACCOUNT_CONFIG;
@@ -150,8 +178,6 @@ module ptg_table_access
   assign inject_hit = inject_arm && inject_table == access_table;
   assign inject_taken = execute && access_write && inject_hit;
   assign target_bank = access_active && !access_write ? active_bank : !active_bank;
-  assign flop_write = execute && access_flop && access_write;
-  assign flop_read = execute && access_flop && !access_write;
   assign request_done = state == ACCESS_REQUEST && owner_ack;
 
   // the write entry is taken from the staging window when the command is accepted, so later
@@ -187,10 +213,8 @@ module ptg_table_access
           end
         end
         ACCESS_START: begin
-          if (execute && !access_flop) begin
-            state <= ACCESS_REQUEST;
-          end else if (execute) begin
-            state <= access_write ? ACCESS_IDLE : ACCESS_FINISH;
+          if (execute) begin
+            state <= access_flop ? ACCESS_SELECT : ACCESS_REQUEST;
           end
         end
         ACCESS_REQUEST: begin
@@ -198,6 +222,7 @@ module ptg_table_access
             state <= access_write ? ACCESS_IDLE : ACCESS_FINISH;
           end
         end
+        ACCESS_SELECT: state <= access_write ? ACCESS_IDLE : ACCESS_FINISH;
         ACCESS_FINISH: state <= ACCESS_IDLE;
         default: state <= ACCESS_IDLE;
       endcase
@@ -263,6 +288,14 @@ module ptg_table_access
   assign lists_table.index         = access_index;
   assign lists_table.write_data    = '0;
 
+  assign throttle_table.request    = request_q && access_owner == OWNER_THROTTLE;
+  assign throttle_table.write      = 1'b0;
+  assign throttle_table.inject     = 1'b0;
+  assign throttle_table.bank       = 1'b0;
+  assign throttle_table.table_id   = table_e'(access_table);
+  assign throttle_table.index      = access_index;
+  assign throttle_table.write_data = '0;
+
   // answer of the owner in use
   always_comb begin
     case (access_owner)
@@ -286,6 +319,11 @@ module ptg_table_access
         owner_read_data    = lists_table.read_data[EntryWidth-1:0];
         owner_parity_error = lists_table.parity_error;
       end
+      OWNER_THROTTLE: begin
+        owner_ack          = throttle_table.ack;
+        owner_read_data    = throttle_table.read_data[EntryWidth-1:0];
+        owner_parity_error = throttle_table.parity_error;
+      end
       OWNER_LOOKUP: begin
         owner_ack          = lookup_table.ack;
         owner_read_data    = lookup_table.read_data[EntryWidth-1:0];
@@ -299,135 +337,192 @@ module ptg_table_access
     endcase
   end
 
-  // flop tables
-  logic [TEMPLATE_INDEX_WIDTH-1:0] template_slot;
-  logic [SESSION_WIDTH-1:0] session_slot;
-  logic [LAYOUT_WIDTH-1:0] layout_slot;
-
-  assign template_slot = access_index[TEMPLATE_INDEX_WIDTH-1:0];
-  assign session_slot  = access_index[SESSION_WIDTH-1:0];
-  assign layout_slot   = access_index[LAYOUT_WIDTH-1:0];
-
-  // Packed so that synthesis keeps them as flops rather than inferring memories, which the flow
-  // refuses above 4,096 bits.
-  template_t [1:0][NUM_TEMPLATES-1:0] order_template_entry;
-  logic [1:0][NUM_TEMPLATES-1:0] order_template_parity;
-  template_t [1:0][NUM_TEMPLATES-1:0] report_template_entry;
-  logic [1:0][NUM_TEMPLATES-1:0] report_template_parity;
-  session_config_t [1:0][NUM_SESSIONS-1:0] session_entry;
-  logic [1:0][NUM_SESSIONS-1:0] session_parity;
-  cancel_image_t [1:0][NUM_LAYOUTS-1:0] cancel_entry;
-  logic [1:0][NUM_LAYOUTS-1:0] cancel_parity;
-
+  // A host access to a flop table registers one-hot row selects in the execute cycle, one copy
+  // per FanoutLimit bits of the entry, and writes or reads in the next cycle (ACCESS_SELECT). No
+  // select, enable or data net then reaches more than FanoutLimit flops or gates.
   logic stored_parity;
+  logic [FlopTables-1:0] flop_hit;
+  entry_bits_t [FlopTables-1:0] flop_read_bits;
+  logic [FlopTables-1:0] flop_read_parity;
 
   assign stored_parity = ^write_entry ^ inject_hit;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int bank = 0; bank < 2; bank++) begin
-        for (int i = 0; i < NUM_TEMPLATES; i++) begin
-          order_template_entry[bank][i]  <= '0;
-          order_template_parity[bank][i] <= 1'b0;
-        end
-      end
-    end else if (flop_write && access_table == ID_ORDER_TEMPLATE) begin
-      order_template_entry[target_bank][template_slot] <=
-          template_t'(write_entry[TEMPLATE_WIDTH-1:0]);
-      order_template_parity[target_bank][template_slot] <= stored_parity;
-    end
-  end
+  for (genvar table_id = 0; table_id < FlopTables; table_id++) begin : g_flop
+    localparam int Entries = FlopEntries[table_id];
+    localparam int Rows = 2 * Entries;
+    localparam int Width = FlopWidths[table_id];
+    localparam int SlotWidth = $clog2(Entries);
+    localparam int Chunks = (Width + FanoutLimit - 1) / FanoutLimit;
+    localparam int DataCopies = (Rows + FanoutLimit - 1) / FanoutLimit;
+    localparam int RowsPerCopy = Rows / DataCopies;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int bank = 0; bank < 2; bank++) begin
-        for (int i = 0; i < NUM_TEMPLATES; i++) begin
-          report_template_entry[bank][i]  <= '0;
-          report_template_parity[bank][i] <= 1'b0;
-        end
-      end
-    end else if (flop_write && access_table == ID_REPORT_TEMPLATE) begin
-      report_template_entry[target_bank][template_slot] <=
-          template_t'(write_entry[TEMPLATE_WIDTH-1:0]);
-      report_template_parity[target_bank][template_slot] <= stored_parity;
-    end
-  end
+    // Row is {bank, slot}. The flops are packed arrays, one per chunk, so that synthesis keeps
+    // them as flops rather than inferring memories, which the flow refuses above 4,096 bits.
+    wire [Rows-1:0][Width-1:0] entry_q;
+    logic [Rows-1:0] parity_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int bank = 0; bank < 2; bank++) begin
-        for (int i = 0; i < NUM_SESSIONS; i++) begin
-          session_entry[bank][i]  <= '0;
-          session_parity[bank][i] <= 1'b0;
-        end
-      end
-    end else if (flop_write && access_table == ID_SESSION_CONFIG) begin
-      session_entry[target_bank][session_slot] <=
-          session_config_t'(write_entry[SESSION_CONFIG_WIDTH-1:0]);
-      session_parity[target_bank][session_slot] <= stored_parity;
-    end
-  end
+    // Each bank has its own slot copy and enables, so that no enable or slot bit reaches more than
+    // one bank's rows.
+    logic [1:0][SlotWidth-1:0] slot_q;
+    logic [1:0] write_enable;
+    logic [1:0] read_enable;
+    logic [Rows-1:0] write_hit;
+    logic [Rows-1:0] read_hit;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int bank = 0; bank < 2; bank++) begin
-        for (int i = 0; i < NUM_LAYOUTS; i++) begin
-          cancel_entry[bank][i]  <= '0;
-          cancel_parity[bank][i] <= 1'b0;
+    assign flop_hit[table_id] = access_table == 5'(unsigned'(table_id));
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (command_valid) begin
+        for (int bank = 0; bank < 2; bank++) begin
+          slot_q[bank] <= table_index_q[SlotWidth-1:0];
         end
       end
-    end else if (flop_write && access_table == ID_CANCEL_IMAGE) begin
-      cancel_entry[target_bank][layout_slot] <=
-          cancel_image_t'(write_entry[CANCEL_IMAGE_WIDTH-1:0]);
-      cancel_parity[target_bank][layout_slot] <= stored_parity;
     end
+
+    always_comb begin
+      for (int bank = 0; bank < 2; bank++) begin
+        write_enable[bank] = execute && access_write && flop_hit[table_id]
+            && target_bank == bank[0];
+        read_enable[bank] = execute && !access_write && flop_hit[table_id]
+            && target_bank == bank[0];
+      end
+      for (int row = 0; row < Rows; row++) begin
+        logic match;
+        match = slot_q[row/Entries] == SlotWidth'(unsigned'(row % Entries));
+        write_hit[row] = write_enable[row/Entries] && match;
+        read_hit[row] = read_enable[row/Entries] && match;
+      end
+    end
+
+    logic [Chunks-1:0][Rows-1:0] write_select_q;
+    logic [Chunks-1:0][Rows-1:0] read_select_q;
+    logic [DataCopies-1:0][Width-1:0] data_q;
+    logic [DataCopies-1:0] data_parity_q;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write_select_q <= '0;
+        read_select_q  <= '0;
+      end else begin
+        for (int chunk = 0; chunk < Chunks; chunk++) begin
+          write_select_q[chunk] <= write_hit;
+          read_select_q[chunk]  <= read_hit;
+        end
+      end
+    end
+
+    // The write entry holds still from the command to the end of the access, so the copies
+    // follow it in every cycle and need no enable.
+    (* keep *)
+    always_ff @(posedge clk) begin
+      for (int copy = 0; copy < DataCopies; copy++) begin
+        data_q[copy]        <= write_entry[Width-1:0];
+        data_parity_q[copy] <= stored_parity;
+      end
+    end
+
+    // one block of flops per chunk, written under its own select copy
+    for (genvar chunk = 0; chunk < Chunks; chunk++) begin : g_chunk
+      localparam int Low = chunk * FanoutLimit;
+      localparam int Bits = Width - Low < FanoutLimit ? Width - Low : FanoutLimit;
+
+      logic [Rows-1:0][Bits-1:0] bits_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          for (int row = 0; row < Rows; row++) begin
+            bits_q[row] <= '0;
+          end
+        end else begin
+          for (int row = 0; row < Rows; row++) begin
+            if (write_select_q[chunk][row]) begin
+              bits_q[row] <= data_q[row/RowsPerCopy][Low+:Bits];
+            end
+          end
+        end
+      end
+
+      for (genvar row = 0; row < Rows; row++) begin : g_row
+        assign entry_q[row][Low+:Bits] = bits_q[row];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        parity_q <= '0;
+      end else begin
+        for (int row = 0; row < Rows; row++) begin
+          if (write_select_q[0][row]) begin
+            parity_q[row] <= data_parity_q[row/RowsPerCopy];
+          end
+        end
+      end
+    end
+
+    // read as an and-or of the selected row
+    entry_bits_t read_bits;
+
+    always_comb begin
+      read_bits = '0;
+      flop_read_parity[table_id] = 1'b0;
+      for (int row = 0; row < Rows; row++) begin
+        logic [SELECT_CHUNKS-1:0] column;
+        column = '0;
+        for (int chunk = 0; chunk < Chunks; chunk++) begin
+          column[chunk] = read_select_q[chunk][row];
+        end
+        read_bits[Width-1:0] |= entry_q[row] & Width'(select_mask(column));
+        flop_read_parity[table_id] |= read_select_q[0][row] && parity_q[row];
+      end
+    end
+
+    assign flop_read_bits[table_id] = read_bits;
   end
 
   // pipeline read ports
   always_comb begin
     for (int i = 0; i < NUM_TEMPLATES; i++) begin
-      order_templates.entry[i]   = order_template_entry[order_templates.bank][i];
-      order_templates.parity[i]  = order_template_parity[order_templates.bank][i];
-      report_templates.entry[i]  = report_template_entry[report_templates.bank][i];
-      report_templates.parity[i] = report_template_parity[report_templates.bank][i];
+      order_templates.entry[i]   = template_t'(g_flop[0].entry_q[{order_templates.bank, 4'(i)}]);
+      order_templates.parity[i]  = g_flop[0].parity_q[{order_templates.bank, 4'(i)}];
+      report_templates.entry[i]  = template_t'(g_flop[1].entry_q[{report_templates.bank, 4'(i)}]);
+      report_templates.parity[i] = g_flop[1].parity_q[{report_templates.bank, 4'(i)}];
     end
   end
 
-  assign order_session.entry   = session_entry[order_session.bank][order_session.session];
-  assign order_session.parity  = session_parity[order_session.bank][order_session.session];
-  assign report_session.entry  = session_entry[report_session.bank][report_session.session];
-  assign report_session.parity = session_parity[report_session.bank][report_session.session];
+  assign order_session.entry = session_config_t'(g_flop[2].entry_q[{
+    order_session.bank, order_session.session
+  }]);
+  assign order_session.parity = g_flop[2].parity_q[{order_session.bank, order_session.session}];
+  assign report_session.entry = session_config_t'(g_flop[2].entry_q[{
+    report_session.bank, report_session.session
+  }]);
+  assign report_session.parity = g_flop[2].parity_q[{report_session.bank, report_session.session}];
+  assign throttle_session.entry = session_config_t'(g_flop[2].entry_q[{
+    throttle_session.bank, throttle_session.session
+  }]);
+  assign throttle_session.parity = g_flop[2].parity_q[{
+    throttle_session.bank, throttle_session.session
+  }];
 
-  // host read of a flop table
+  // host read of a flop table, every table but the one selected reads zero
   entry_bits_t flop_bits;
   logic flop_parity;
 
   always_comb begin
     flop_bits   = '0;
     flop_parity = 1'b0;
-    case (access_table)
-      ID_ORDER_TEMPLATE: begin
-        flop_bits   = EntryWidth'(order_template_entry[target_bank][template_slot]);
-        flop_parity = order_template_parity[target_bank][template_slot];
-      end
-      ID_REPORT_TEMPLATE: begin
-        flop_bits   = EntryWidth'(report_template_entry[target_bank][template_slot]);
-        flop_parity = report_template_parity[target_bank][template_slot];
-      end
-      ID_SESSION_CONFIG: begin
-        flop_bits   = EntryWidth'(session_entry[target_bank][session_slot]);
-        flop_parity = session_parity[target_bank][session_slot];
-      end
-      ID_CANCEL_IMAGE: begin
-        flop_bits   = EntryWidth'(cancel_entry[target_bank][layout_slot]);
-        flop_parity = cancel_parity[target_bank][layout_slot];
-      end
-      default: ;
-    endcase
+    for (int table_id = 0; table_id < FlopTables; table_id++) begin
+      flop_bits |= flop_read_bits[table_id];
+      flop_parity |= flop_read_parity[table_id];
+    end
   end
 
   // The entry read is registered and its parity checked in the next cycle, so that the entry mux
   // and the parity tree are in separate stages. TABLE_BUSY covers that extra cycle.
+  logic flop_select;
+  logic flop_read;
   logic read_done;
   logic read_finish;
   entry_bits_t read_entry;
@@ -436,6 +531,8 @@ module ptg_table_access
   logic read_owner_error;
   logic read_error;
 
+  assign flop_select = state == ACCESS_SELECT;
+  assign flop_read   = flop_select && !access_write;
   assign read_done   = flop_read || (request_done && !access_write);
   assign read_finish = state == ACCESS_FINISH;
 
@@ -450,6 +547,21 @@ module ptg_table_access
 
   assign read_error = read_flop ? read_parity != ^read_entry : read_owner_error;
 
+  // without the ratio window its fields of the account throttle read as zero
+  entry_bits_t staged_entry;
+
+  always_comb begin
+    account_throttle_t throttle;
+    throttle = account_throttle_t'(read_entry[ACCOUNT_THROTTLE_WIDTH-1:0]);
+    throttle.ratio_valid = 1'b0;
+    throttle.ratio_window = '0;
+    throttle.ratio_credits = '0;
+    staged_entry = read_entry;
+    if (!RATIO_EN && access_table == ID_ACCOUNT_THROTTLE) begin
+      staged_entry = EntryWidth'(throttle);
+    end
+  end
+
   // staging window and index
   staging_t staging_q;
   logic table_parity_q;
@@ -459,7 +571,7 @@ module ptg_table_access
       staging_q      <= '0;
       table_parity_q <= 1'b0;
     end else if (read_finish) begin
-      staging_q      <= entry_to_staging(access_table, access_index >= FirstHead, read_entry);
+      staging_q      <= entry_to_staging(access_table, access_index >= FirstHead, staged_entry);
       table_parity_q <= read_error;
     end else if (data_write) begin
       staging_q[{data_word, 5'd0}+:32] <= write_value;
@@ -498,5 +610,32 @@ module ptg_table_access
   assign parity_event = parity_event_q;
   assign parity_table = parity_table_q;
   assign parity_index = parity_index_q;
+
+  // cancel-layout reads
+  if (MASS_CANCEL_EN) begin : g_cancel_layout
+    ptg_cancel_layout_read u_cancel_layout_read (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .active_bank     (active_bank),
+        .session_entries (g_flop[2].entry_q),
+        .session_parity  (g_flop[2].parity_q),
+        .image_entries   (g_flop[3].entry_q),
+        .image_parity    (g_flop[3].parity_q),
+        .template_entries(g_flop[0].entry_q),
+        .template_parity (g_flop[0].parity_q),
+        .cancel_layout   (cancel_layout),
+        .parity_event    (cancel_parity_event),
+        .parity_table    (cancel_parity_table),
+        .parity_index    (cancel_parity_index)
+    );
+  end else begin : g_no_cancel_layout
+    assign cancel_layout.response        = 1'b0;
+    assign cancel_layout.layout          = '0;
+    assign cancel_layout.image           = '0;
+    assign cancel_layout.cancel_template = '0;
+    assign cancel_parity_event           = 1'b0;
+    assign cancel_parity_table           = TABLE_ORDER_TEMPLATE;
+    assign cancel_parity_index           = '0;
+  end
 
 endmodule

@@ -15,6 +15,8 @@ package ptg_table_layout_pkg;
     if (ORDER_ENTRY_WIDTH > width) width = ORDER_ENTRY_WIDTH;
     if (BOOK_WAY_WIDTH > width) width = BOOK_WAY_WIDTH;
     if ($bits(scope_links_t) > width) width = $bits(scope_links_t);
+    if (ACCOUNT_THROTTLE_WIDTH > width) width = ACCOUNT_THROTTLE_WIDTH;
+    if (SESSION_THROTTLE_WIDTH > width) width = SESSION_THROTTLE_WIDTH;
     return width;
   endfunction
 
@@ -31,8 +33,26 @@ package ptg_table_layout_pkg;
   localparam logic [4:0] ID_ACCOUNT_EXPOSURE = TABLE_ACCOUNT_EXPOSURE;
   localparam logic [4:0] ID_POSITION = TABLE_POSITION;
   localparam logic [4:0] ID_ORDER_STORE = TABLE_ORDER_STORE;
+  localparam logic [4:0] ID_ACCOUNT_THROTTLE = TABLE_ACCOUNT_THROTTLE;
+  localparam logic [4:0] ID_SESSION_THROTTLE = TABLE_SESSION_THROTTLE;
   localparam logic [4:0] ID_BOOK_INDEX = TABLE_BOOK_INDEX;
   localparam logic [4:0] ID_SCOPE_LIST = TABLE_SCOPE_LIST;
+
+  // Flop tables are read and written through registered one-hot row selects, one copy per
+  // SELECT_FANOUT bits of an entry, so that no select drives more than SELECT_FANOUT loads.
+  localparam int SELECT_FANOUT = 64;
+  localparam int SELECT_CHUNKS = (TABLE_ENTRY_WIDTH + SELECT_FANOUT - 1) / SELECT_FANOUT;
+
+  typedef logic [SELECT_CHUNKS*SELECT_FANOUT-1:0] select_mask_t;
+
+  // row mask, every bit of chunk c taken from the select copy of chunk c
+  function automatic select_mask_t select_mask(input logic [SELECT_CHUNKS-1:0] column);
+    select_mask_t mask;
+    for (int chunk = 0; chunk < SELECT_CHUNKS; chunk++) begin
+      mask[chunk*SELECT_FANOUT+:SELECT_FANOUT] = {SELECT_FANOUT{column[chunk]}};
+    end
+    return mask;
+  endfunction
 
   typedef logic [STAGING_WIDTH-1:0] staging_t;
   typedef logic [TABLE_ENTRY_WIDTH-1:0] entry_bits_t;
@@ -297,6 +317,24 @@ package ptg_table_layout_pkg;
     return window;
   endfunction
 
+  function automatic staging_t account_throttle_to_staging(input account_throttle_t entry);
+    staging_t window;
+    window          = '0;
+    window[63:0]    = entry.gcra_tat;
+    window[127:64]  = entry.ratio_window;
+    window[159:128] = entry.ratio_credits;
+    window[160]     = entry.ratio_valid;
+    return window;
+  endfunction
+
+  function automatic staging_t session_throttle_to_staging(
+      input logic [SESSION_THROTTLE_WIDTH-1:0] tat);
+    staging_t window;
+    window = '0;
+    window[SESSION_THROTTLE_WIDTH-1:0] = tat;
+    return window;
+  endfunction
+
   function automatic staging_t entry_to_staging(input logic [4:0] table_id, input logic head,
                                                 input entry_bits_t bits);
     case (table_id)
@@ -315,6 +353,9 @@ package ptg_table_layout_pkg;
       return exposure_to_staging(account_exposure_t'(bits[ACCOUNT_EXPOSURE_WIDTH-1:0]));
       ID_POSITION: return position_to_staging(position_t'(bits[POSITION_ENTRY_WIDTH-1:0]));
       ID_ORDER_STORE: return order_to_staging(order_entry_t'(bits[ORDER_ENTRY_WIDTH-1:0]));
+      ID_ACCOUNT_THROTTLE:
+      return account_throttle_to_staging(account_throttle_t'(bits[ACCOUNT_THROTTLE_WIDTH-1:0]));
+      ID_SESSION_THROTTLE: return session_throttle_to_staging(bits[SESSION_THROTTLE_WIDTH-1:0]);
       ID_BOOK_INDEX: return way_to_staging(book_way_t'(bits[BOOK_WAY_WIDTH-1:0]));
       ID_SCOPE_LIST:
       return head ? link_to_staging(

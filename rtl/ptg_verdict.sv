@@ -9,6 +9,7 @@ module ptg_verdict
     ptg_result_if.merge   book_result,
     ptg_result_if.merge   exposure_result,
     ptg_result_if.merge   position_result,
+    ptg_result_if.merge   throttle_result,
     ptg_verdict_if.source verdict,
     ptg_parity_if.source  order_parity
 );
@@ -119,7 +120,7 @@ module ptg_verdict
   reason_e        verdict_reason;
 
   assign verdict_fail = stateless_fail | book_result.fail | exposure_result.fail
-      | position_result.fail;
+      | position_result.fail | throttle_result.fail;
   assign verdict_reason = lowest_reason(verdict_fail);
 
   assign verdict.reason = verdict_reason;
@@ -162,14 +163,18 @@ module ptg_verdict
     config_index       <= config_index_merge;
   end
 
-  // one event per message, lowest table first: config tables, exposure, position, book
+  // one event per message, lowest table first: config tables, exposure, position, order store,
+  // throttles, book index
   logic                           state_event;
   logic                           parity_event;
   table_e                         parity_table;
   logic   [TABLE_INDEX_WIDTH-1:0] parity_index;
+  logic                           book_store_first;
 
   assign state_event = book_result.parity_error || exposure_result.parity_error
-      || position_result.parity_error;
+      || position_result.parity_error || throttle_result.parity_error;
+  assign book_store_first = book_result.parity_error
+      && book_result.parity_table < TABLE_ACCOUNT_THROTTLE;
   assign parity_event = verdict.valid && (config_event || state_event);
 
   always_comb begin
@@ -182,6 +187,9 @@ module ptg_verdict
     end else if (position_result.parity_error) begin
       parity_table = position_result.parity_table;
       parity_index = position_result.parity_index;
+    end else if (throttle_result.parity_error && !book_store_first) begin
+      parity_table = throttle_result.parity_table;
+      parity_index = throttle_result.parity_index;
     end else begin
       parity_table = book_result.parity_table;
       parity_index = book_result.parity_index;

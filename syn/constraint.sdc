@@ -1,8 +1,9 @@
 current_design ptg_gate
 
 # 390.625 MHz, in ps
-set clock_period 2560
-create_clock -name clk -period $clock_period [get_ports clk]
+# The flow reads the synthesis delay target from a line of exactly this form (set clk_period).
+set clk_period 2560
+create_clock -name clk -period $clk_period [get_ports clk]
 
 # external budgets, in ps
 set input_max 640

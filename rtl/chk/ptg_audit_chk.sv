@@ -8,6 +8,8 @@ module ptg_audit_chk
     input logic                  rst_n,
     input logic                  frame_start,
     input logic                  verdict_valid,
+    input logic                  cancel_valid,
+    input logic                  cancel_ready,
     input logic                  m_tvalid,
     input logic                  m_tready,
     input logic [DATA_WIDTH-1:0] m_tdata,
@@ -21,8 +23,10 @@ module ptg_audit_chk
   int   in_flight;
   int   beat;
   logic handshake;
+  logic cancel_push;
 
-  assign handshake = m_tvalid && m_tready;
+  assign handshake   = m_tvalid && m_tready;
+  assign cancel_push = cancel_valid && cancel_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -30,7 +34,8 @@ module ptg_audit_chk
       in_flight <= 0;
       beat <= 0;
     end else begin
-      records   <= records + int'(verdict_valid) - int'(handshake && m_tlast);
+      records   <= records + int'(verdict_valid) + int'(ENABLE && cancel_push)
+          - int'(handshake && m_tlast);
       in_flight <= in_flight + int'(frame_start) - int'(verdict_valid);
       if (handshake) begin
         beat <= m_tlast ? 0 : beat + 1;
@@ -58,6 +63,9 @@ module ptg_audit_chk
       {m_tdata, m_tkeep, m_tlast}
   ));
 
+  cancel_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({cancel_valid, cancel_ready}));
+
   if (ENABLE) begin : g_audit
     // record format
     keep_full :
@@ -70,6 +78,18 @@ module ptg_audit_chk
     reserved_bits_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
         m_tvalid && beat == 0 |-> m_tdata[63:34] == '0 && m_tdata[15:14] == '0);
+
+    // record types 0 and 1 only
+    record_type_known :
+    assert property (@(posedge clk) disable iff (!rst_n) m_tvalid && beat == 0 |-> !m_tdata[33]);
+
+    // cancel records
+    cancel_after_verdict :
+    assert property (@(posedge clk) disable iff (!rst_n) cancel_ready |-> !verdict_valid);
+
+    cancel_keeps_spare_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cancel_push |-> records + in_flight + 2 <= DEPTH);
 
     // records and credit
     record_has_verdict :
@@ -95,6 +115,9 @@ module ptg_audit_chk
 
     credit_always_given :
     assert property (@(posedge clk) audit_ok);
+
+    cancel_records_dropped :
+    assert property (@(posedge clk) cancel_ready);
   end
 
 endmodule
@@ -107,6 +130,8 @@ bind ptg_audit ptg_audit_chk #(
     .rst_n        (rst_n),
     .frame_start  (frame.start),
     .verdict_valid(verdict.valid),
+    .cancel_valid (cancel_record.valid),
+    .cancel_ready (cancel_record.ready),
     .m_tvalid     (m_tvalid),
     .m_tready     (m_tready),
     .m_tdata      (m_tdata),

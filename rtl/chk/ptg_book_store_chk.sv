@@ -18,7 +18,9 @@ module ptg_book_store_chk #(
     input logic                  write_issue,
     input logic                  read_issue,
     input logic [CountWidth-1:0] queue_count,
-    input logic [CountWidth-1:0] queue_kept
+    input logic [CountWidth-1:0] queue_kept,
+    input logic                  walk_issue,
+    input logic                  walk_valid
 );
 
   localparam logic [CountWidth-1:0] QueueFull = CountWidth'(QUEUE_DEPTH);
@@ -66,6 +68,17 @@ module ptg_book_store_chk #(
   host_returns :
   assert property (host_read |-> ##[3:HostLimit] host_valid);
 
+  // walker reads take only cycles that nothing else wants
+  walk_read_alone :
+  assert property (walk_issue |-> !read_issue && !write_issue && !sweep_active
+      && queue_count == '0);
+
+  walk_read_returns :
+  assert property (walk_issue |-> ##4 walk_valid);
+
+  walk_answer_of_read :
+  assert property (walk_valid |-> $past(walk_issue, 4));
+
   // init
   done_held :
   assert property (init_done && !init_start |=> init_done);
@@ -91,5 +104,7 @@ bind ptg_book_store ptg_book_store_chk #(
     .write_issue (write_issue),
     .read_issue  (order_issue || report_issue || host_issue),
     .queue_count (queue_count),
-    .queue_kept  (queue_kept)
+    .queue_kept  (queue_kept),
+    .walk_issue  (walk_issue),
+    .walk_valid  (walk_valid)
 );

@@ -10,7 +10,13 @@ module ptg_kill_chk
     input logic                    pipeline_global,
     input logic [NUM_SESSIONS-1:0] pipeline_session,
     input logic                    changed,
-    input logic                    visible_raise_global
+    input logic                    visible_raise_global,
+    input logic                    pass_valid,
+    input logic [             1:0] pass_scope,
+    input logic [            15:0] pass_id,
+    input logic                    pass_take,
+    input logic                    pass_pending,
+    input logic                    mass_cancel_write
 );
 
   localparam int RegisterDelay = KILL_VISIBLE_DELAY;
@@ -78,6 +84,22 @@ module ptg_kill_chk
   changed_low_after_reset :
   assert property (@(posedge clk) !rst_n |=> !changed);
 
+  // pass offers, held until taken
+  take_of_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_take |-> pass_valid);
+
+  offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_valid && !pass_take |=> pass_valid
+      && $stable(
+      pass_scope
+  ) && $stable(
+      pass_id
+  ));
+
+  pending_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) mass_cancel_write |-> ##2 pass_pending
+      || pass_valid);
+
 endmodule
 
 bind ptg_kill ptg_kill_chk u_ptg_kill_chk (
@@ -90,5 +112,11 @@ bind ptg_kill ptg_kill_chk u_ptg_kill_chk (
     .pipeline_global     (pipeline_global),
     .pipeline_session    (pipeline_session),
     .changed             (host.changed),
-    .visible_raise_global(visible.raise.valid && visible.raise.scope == KILL_GLOBAL)
+    .visible_raise_global(visible.raise.valid && visible.raise.scope == KILL_GLOBAL),
+    .pass_valid          (walk.pass_valid),
+    .pass_scope          (walk.pass_scope),
+    .pass_id             (walk.pass_id),
+    .pass_take           (walk.pass_take),
+    .pass_pending        (pass_status.pass_pending),
+    .mass_cancel_write   (MASS_CANCEL_EN && host_write.valid && host.write_data[3])
 );

@@ -1,19 +1,26 @@
-module ptg_lookup_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       key_valid,
-    input logic       config_valid,
-    input logic       order_issue,
-    input logic       order_read,
-    input logic       ports_ready,
-    input logic       ref_valid,
-    input logic       ref_ready,
-    input logic       host_reference,
-    input logic       request,
-    input logic       ack,
-    input logic [2:0] instrument_claim,
-    input logic [2:0] account_claim,
-    input logic [4:0] reference_claim
+module ptg_lookup_chk #(
+    parameter int NUM_ACCOUNTS = 4096
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 key_valid,
+    input logic                                 config_valid,
+    input logic                                 order_issue,
+    input logic                                 order_read,
+    input logic                                 ports_ready,
+    input logic                                 ref_valid,
+    input logic                                 ref_ready,
+    input logic                                 host_reference,
+    input logic                                 request,
+    input logic                                 ack,
+    input logic [                          2:0] instrument_claim,
+    input logic [                          3:0] account_claim,
+    input logic [                          4:0] reference_claim,
+    input logic                                 report_request,
+    input logic [ptg_pkg::ACCOUNT_ID_WIDTH-1:0] report_account,
+    input logic                                 report_pending,
+    input logic                                 report_issue,
+    input logic                                 report_response
 );
 
   localparam int ConfigDelay = ptg_pkg::C_CONFIG - ptg_pkg::C_KEYS;
@@ -78,6 +85,39 @@ module ptg_lookup_chk (
   reference_port_single :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(reference_claim));
 
+  // report reads of the account config: a new request never meets one still waiting, and every
+  // request is answered in order within the bound of the interface
+  localparam int ReportReadLimit = 6;
+
+  int report_outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_outstanding <= 0;
+    end else begin
+      report_outstanding <= report_outstanding + int'(report_request) - int'(report_response);
+    end
+  end
+
+  report_account_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_request |-> int'(report_account) < NUM_ACCOUNTS);
+
+  report_request_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_request |-> !report_pending || report_issue);
+
+  report_response_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) report_response |-> report_outstanding > 0);
+
+  report_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_request |-> ##[1:ReportReadLimit] report_response);
+
+  report_waits_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_pending && !report_issue |=> report_issue);
+
   // host access handshake
   ack_while_requested :
   assert property (@(posedge clk) disable iff (!rst_n) ack |-> request);
@@ -87,7 +127,9 @@ module ptg_lookup_chk (
 
 endmodule
 
-bind ptg_lookup ptg_lookup_chk u_ptg_lookup_chk (
+bind ptg_lookup ptg_lookup_chk #(
+    .NUM_ACCOUNTS(NUM_ACCOUNTS)
+) u_ptg_lookup_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .key_valid       (record.key_valid),
@@ -102,5 +144,10 @@ bind ptg_lookup ptg_lookup_chk u_ptg_lookup_chk (
     .ack             (table_access.ack),
     .instrument_claim(instrument_claim),
     .account_claim   (account_claim),
-    .reference_claim (reference_claim)
+    .reference_claim (reference_claim),
+    .report_request  (account_read.request),
+    .report_account  (account_read.account),
+    .report_pending  (report_pending),
+    .report_issue    (report_issue),
+    .report_response (account_read.response)
 );

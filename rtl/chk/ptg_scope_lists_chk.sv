@@ -22,7 +22,11 @@ module ptg_scope_lists_chk
     input logic                           operation_read,
     input logic                           event_valid,
     input table_e                         event_table,
-    input logic                           untrusted
+    input logic                           untrusted,
+    input logic                           walk_issue,
+    input logic                           walk_answer,
+    input logic                           walk_error,
+    input logic                           walk_event_pending
 );
 
   localparam int HOST_LIMIT = 50;
@@ -107,16 +111,30 @@ module ptg_scope_lists_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(event_valid));
 
   event_of_operation :
-  assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> ($past(
       operation, UPDATE_STAGE + 1
-  ) && event_table == TABLE_SCOPE_LIST);
+  ) || $past(
+      walk_event_pending
+  )) && event_table == TABLE_SCOPE_LIST);
+
+  // walker reads
+  walk_answer_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_issue |-> ##4 walk_answer);
+
+  walk_answer_of_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_answer |-> $past(walk_issue, 4));
+
+  walk_event_single :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_error |-> !walk_event_pending);
 
   // lists untrusted from the first event until reset
   untrusted_held :
   assert property (@(posedge clk) disable iff (!rst_n) untrusted |=> untrusted);
 
   untrusted_by_event :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(untrusted) |-> event_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      untrusted
+  ) |-> event_valid || walk_event_pending);
 
   event_marks_untrusted :
   assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> untrusted);
@@ -135,22 +153,26 @@ bind ptg_scope_lists ptg_scope_lists_chk #(
     .NUM_ORDERS  (NUM_ORDERS),
     .UPDATE_STAGE(UPDATE_STAGE)
 ) u_ptg_scope_lists_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .insert        (list.insert),
-    .remove        (list.remove),
-    .slot          (list.slot),
-    .account       (list.account),
-    .init_start    (ctrl.init_start),
-    .init_done     (init_done),
-    .request       (table_access.request),
-    .request_write (table_access.write),
-    .request_table (table_access.table_id),
-    .request_index (table_access.index),
-    .ack           (table_access.ack),
-    .host_issue    (host_issue),
-    .operation_read(operation[1].insert || operation[1].remove),
-    .event_valid   (event_valid),
-    .event_table   (parity.table_id),
-    .untrusted     (untrusted)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .insert            (list.insert),
+    .remove            (list.remove),
+    .slot              (list.slot),
+    .account           (list.account),
+    .init_start        (ctrl.init_start),
+    .init_done         (init_done),
+    .request           (table_access.request),
+    .request_write     (table_access.write),
+    .request_table     (table_access.table_id),
+    .request_index     (table_access.index),
+    .ack               (table_access.ack),
+    .host_issue        (host_issue),
+    .operation_read    (operation[1].insert || operation[1].remove),
+    .event_valid       (event_valid),
+    .event_table       (parity.table_id),
+    .untrusted         (untrusted),
+    .walk_issue        (walk.read && walk.ready),
+    .walk_answer       (walk.answer),
+    .walk_error        (walk.answer_error),
+    .walk_event_pending(walk_event_pending)
 );

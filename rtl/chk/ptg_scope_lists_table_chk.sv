@@ -8,6 +8,8 @@ module ptg_scope_lists_table_chk #(
     input logic                     rst_n,
     input logic                     clear,
     input logic                     read,
+    input logic                     walk_read,
+    input logic                     walk_ready,
     input logic [              1:0] write,
     input logic                     issue,
     input logic [  COUNT_WIDTH-1:0] tail,
@@ -54,6 +56,9 @@ module ptg_scope_lists_table_chk #(
 
   second_write_with_first :
   assert property (@(posedge clk) disable iff (!rst_n) write[1] |-> write[0]);
+
+  walk_read_in_free_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_read |-> walk_ready && !issue);
 
   issue_in_free_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !read && !clear);
@@ -106,6 +111,8 @@ bind ptg_scope_lists_table ptg_scope_lists_table_chk #(
     .rst_n         (rst_n),
     .clear         (clear),
     .read          (read),
+    .walk_read     (walk_read),
+    .walk_ready    (walk_ready),
     .write         (write),
     .issue         (issue),
     .tail          (tail),

@@ -24,6 +24,8 @@ module ptg_sequencer_chk
     input source_e exposure_source,
     input logic    position_valid,
     input source_e position_source,
+    input logic    throttle_valid,
+    input source_e throttle_source,
     input logic    report_unknown,
     input logic    report_invalid,
     input logic    parity_event,
@@ -147,8 +149,9 @@ module ptg_sequencer_chk
 
   results_in_c2 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      c2_valid |-> book_valid && exposure_valid && position_valid && book_source == c2_source
-          && exposure_source == c2_source && position_source == c2_source);
+      c2_valid |-> book_valid && exposure_valid && position_valid && throttle_valid
+          && book_source == c2_source && exposure_source == c2_source
+          && position_source == c2_source && throttle_source == c2_source);
 
   verdict_with_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -193,6 +196,8 @@ bind ptg_sequencer ptg_sequencer_chk #(
     .exposure_source(exposure_result.source),
     .position_valid (position_result.valid),
     .position_source(position_result.source),
+    .throttle_valid (throttle_result.valid),
+    .throttle_source(throttle_result.source),
     .report_unknown (report_event.unknown),
     .report_invalid (report_event.invalid),
     .parity_event   (report_parity.event_valid),

@@ -17,6 +17,9 @@ module ptg_verdict_chk
     input logic           position_valid,
     input source_e        position_source,
     input reason_vector_t position_fail,
+    input logic           throttle_valid,
+    input source_e        throttle_source,
+    input reason_vector_t throttle_fail,
     input logic           check_event,
     input logic           state_event,
     input logic           order_event
@@ -37,7 +40,8 @@ module ptg_verdict_chk
     end
   end
 
-  assign verdict_fail = fail_history[LATENCY-1] | book_fail | exposure_fail | position_fail;
+  assign verdict_fail = fail_history[LATENCY-1] | book_fail | exposure_fail | position_fail
+      | throttle_fail;
 
   // fail vector
   check_known :
@@ -62,13 +66,13 @@ module ptg_verdict_chk
   // every state unit has the order's result in c27
   results_with_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_valid |-> book_valid && exposure_valid && position_valid
+      verdict_valid |-> book_valid && exposure_valid && position_valid && throttle_valid
           && book_source == SOURCE_ORDER && exposure_source == SOURCE_ORDER
-          && position_source == SOURCE_ORDER);
+          && position_source == SOURCE_ORDER && throttle_source == SOURCE_ORDER);
 
   state_codes_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_valid |-> ((book_fail | exposure_fail | position_fail)
+      verdict_valid |-> ((book_fail | exposure_fail | position_fail | throttle_fail)
           & ~((32'd1 << NUM_REASONS) - (32'd1 << int'(REASON_DUPLICATE))
           | (32'd1 << int'(REASON_PARITY)))) == '0);
 
@@ -123,6 +127,9 @@ bind ptg_verdict ptg_verdict_chk u_ptg_verdict_chk (
     .position_valid (position_result.valid),
     .position_source(position_result.source),
     .position_fail  (position_result.fail),
+    .throttle_valid (throttle_result.valid),
+    .throttle_source(throttle_result.source),
+    .throttle_fail  (throttle_result.fail),
     .check_event    (config_event),
     .state_event    (state_event),
     .order_event    (order_parity.event_valid)

@@ -6,9 +6,6 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/ptg_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/ptg_hash_pkg.sv"
 
-// Account config fields of the throttles and the ratio window, which are not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_config_if.sv" -match "*account*"
-
 // The LENGTH and LOCATE present bits reach the checks through their own record fields, and no
 // unit of this build reads the session layout of the record.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_record_if.sv" -match "*present*"
@@ -27,10 +24,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*account*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*instrument*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*quantity*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*price*"
-
-// KILL_CONTROL bits 15 to 3 hold MASS_CANCEL and reserved bits, which the kill unit ignores until
-// the mass-cancel walker exists.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_kill_host_if.sv" -match "*write_data*"
 
 // Exposure and position take the account, instrument and side of an operation from their own
 // keys and prefetch, so only the book's checker reads these fields of the book result.
@@ -54,11 +47,25 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ptg_book_commit.sv" -match "*'report'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ptg_book_commit.sv" -match "*'held'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ptg_book_pkg.sv" -match "*'candidate'*"
 
-// The sticky flag of the scope lists that marks them untrusted after a parity event is read by
-// their checker now and by the mass-cancel walker once it exists.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ptg_scope_lists.sv" -match "*'untrusted'*"
 
 // Each lookup serves orders or reports and leaves open the outputs the other kind needs, and the
 // fill multipliers carry no tag and need no saturation flag.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/ptg_book.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/ptg_book_report.sv"
+
+// KILL_CONTROL bits 15 to 4 are reserved.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_kill_host_if.sv" -match "*write_data*"
+
+// Without the mass-cancel generator the walker, the builder and their ports are absent, so the
+// fields of their interfaces are tied off and unread (and the audit record fields as well
+// without the audit stream).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_walk_kill_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_walk_list_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_walk_order_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_cancel_order_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_cancel_layout_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_cancel_record_if.sv"
+
+// The report-side config read carries the whole account number, and the lookup uses its index
+// bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_account_read_if.sv" -match "*'account'*"

@@ -13,6 +13,7 @@ rtl/if/ptg_result_if.sv
 rtl/if/ptg_table_if.sv
 rtl/if/ptg_parity_if.sv
 rtl/if/ptg_ctrl_if.sv
+rtl/if/ptg_walk_order_if.sv
 rtl/ptg_ram_sp.sv
 rtl/chk/ptg_ram_sp_chk.sv
 rtl/ptg_mul_sat.sv

@@ -45,6 +45,11 @@ module tb_ptg_book
   ptg_table_if table_access ();
   ptg_parity_if free_parity ();
   ptg_ctrl_if ctrl ();
+  ptg_walk_order_if walk ();
+
+  // no walker here
+  assign walk.read = 1'b0;
+  assign walk.slot = '0;
 
   ptg_book #(
       .NUM_ACCOUNTS    (NUM_ACCOUNTS),
@@ -64,7 +69,8 @@ module tb_ptg_book
       .result       (result),
       .table_access (table_access),
       .free_parity  (free_parity),
-      .ctrl         (ctrl)
+      .ctrl         (ctrl),
+      .walk         (walk)
   );
 
   initial clk = 1'b0;
@@ -1443,6 +1449,11 @@ module tb_ptg_book
     ctrl.init_start = 1'b0;
     init_cycles = 0;
     while (ctrl.init_done !== 1'b1 && init_cycles <= InitLimit) begin
+      // the free list may not claim its ring ready before every slot has been written
+      if (u_dut.u_free_list.init_done === 1'b1 && init_cycles < longint'(NUM_ORDERS)) begin
+        fail_message($sformatf("free list ready after %0d cycles of a %0d-slot sweep",
+                               init_cycles, NUM_ORDERS));
+      end
       @(negedge clk);
       init_cycles++;
     end

@@ -22,6 +22,11 @@ module tb_ptg_lookup
   ptg_status_if status ();
   ptg_ctrl_if ctrl ();
   ptg_table_if table_access ();
+  ptg_account_read_if account_read ();
+
+  assign account_read.request = 1'b0;
+  assign account_read.bank = 1'b0;
+  assign account_read.account = '0;
 
   ptg_lookup #(
       .NUM_ACCOUNTS   (NumAccounts),
@@ -37,7 +42,8 @@ module tb_ptg_lookup
       .s_ref_price     (s_ref_price),
       .status          (status),
       .ctrl            (ctrl),
-      .table_access    (table_access)
+      .table_access    (table_access),
+      .account_read    (account_read)
   );
 
   initial clk = 1'b0;

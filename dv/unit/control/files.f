@@ -11,11 +11,18 @@ rtl/if/ptg_record_if.sv
 rtl/if/ptg_report_event_if.sv
 rtl/if/ptg_kill_host_if.sv
 rtl/if/ptg_kill_if.sv
+rtl/if/ptg_pass_status_if.sv
+rtl/if/ptg_cancel_layout_if.sv
+rtl/if/ptg_frame_if.sv
+rtl/if/ptg_drain_if.sv
+rtl/if/ptg_walk_kill_if.sv
 rtl/ptg_axil.sv
+rtl/ptg_cancel_layout_read.sv
 rtl/ptg_table_access.sv
 rtl/ptg_control.sv
 rtl/ptg_kill.sv
 rtl/chk/ptg_axil_chk.sv
+rtl/chk/ptg_cancel_layout_read_chk.sv
 rtl/chk/ptg_control_chk.sv
 rtl/chk/ptg_kill_chk.sv
 dv/unit/control/tb_ptg_control.sv

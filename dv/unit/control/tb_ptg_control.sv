@@ -1,4 +1,7 @@
-module tb_ptg_control;
+module tb_ptg_control #(
+    parameter bit MassCancelEnable = 1'b1,
+    parameter bit RatioEnable = 1'b1
+);
   import ptg_pkg::*;
 
   localparam int Accounts = 16;
@@ -6,8 +9,8 @@ module tb_ptg_control;
   localparam int Orders = 64;
   localparam int PositionBuckets = 4;
   localparam int BookBuckets = 8;
-  localparam int Owners = 5;
-  localparam int InitCycles[Owners] = '{150, 170, 130, 190, 160};
+  localparam int Owners = 6;
+  localparam int InitCycles[Owners] = '{150, 170, 130, 190, 160, 140};
   localparam int OwnerDelayMax = 12;
   localparam int PollLimit = 200;
   localparam int FailPrintLimit = 30;
@@ -45,8 +48,10 @@ module tb_ptg_control;
 
   localparam logic [31:0] ExpectedId = 32'h5054_4731;
   localparam logic [31:0] ExpectedVersion = 32'h0001_0000;
-  // accounts 2^4, instruments 2^5, orders 2^6, mass cancel and ratio present, audit absent
-  localparam logic [31:0] ExpectedFeatures = 32'h0605_0405;
+  // accounts 2^4, instruments 2^5, orders 2^6, audit absent
+  localparam logic [31:0] ExpectedFeatures = {
+    32'h0605_0400 | {29'd0, RatioEnable, 1'b0, MassCancelEnable}
+  };
 
   localparam int StatusInitDone = 0;
   localparam int StatusActiveBank = 1;
@@ -87,16 +92,20 @@ module tb_ptg_control;
   ptg_template_if report_templates ();
   ptg_session_if order_session ();
   ptg_session_if report_session ();
+  ptg_session_if throttle_session ();
+  ptg_cancel_layout_if cancel_layout ();
   ptg_ctrl_if lookup_ctrl ();
   ptg_ctrl_if book_ctrl ();
   ptg_ctrl_if exposure_ctrl ();
   ptg_ctrl_if position_ctrl ();
   ptg_ctrl_if lists_ctrl ();
+  ptg_ctrl_if throttle_ctrl ();
   ptg_table_if lookup_table ();
   ptg_table_if exposure_table ();
   ptg_table_if position_table ();
   ptg_table_if book_table ();
   ptg_table_if lists_table ();
+  ptg_table_if throttle_table ();
   ptg_parity_if order_parity ();
   ptg_parity_if report_parity ();
   ptg_parity_if list_parity ();
@@ -104,13 +113,19 @@ module tb_ptg_control;
   ptg_report_event_if report_event ();
   ptg_kill_host_if kill_host ();
   ptg_kill_if kill_pipeline ();
+  ptg_pass_status_if pass_status ();
+  ptg_frame_if report_frame ();
+  ptg_pass_status_if kill_pass_status ();
+  ptg_frame_if order_frame ();
+  ptg_drain_if drain ();
+  ptg_walk_kill_if walk ();
   ptg_verdict_if verdict ();
   ptg_record_if report_record ();
 
   ptg_control #(
-      .MASS_CANCEL_EN      (1'b1),
+      .MASS_CANCEL_EN      (MassCancelEnable),
       .AUDIT_EN            (1'b0),
-      .RATIO_EN            (1'b1),
+      .RATIO_EN            (RatioEnable),
       .NUM_ACCOUNTS        (Accounts),
       .NUM_INSTRUMENTS     (Instruments),
       .NUM_ORDERS          (Orders),
@@ -144,35 +159,62 @@ module tb_ptg_control;
       .report_templates(report_templates),
       .order_session   (order_session),
       .report_session  (report_session),
+      .throttle_session(throttle_session),
+      .cancel_layout   (cancel_layout),
       .lookup_ctrl     (lookup_ctrl),
       .book_ctrl       (book_ctrl),
       .exposure_ctrl   (exposure_ctrl),
       .position_ctrl   (position_ctrl),
       .lists_ctrl      (lists_ctrl),
+      .throttle_ctrl   (throttle_ctrl),
       .lookup_table    (lookup_table),
       .exposure_table  (exposure_table),
       .position_table  (position_table),
       .book_table      (book_table),
       .lists_table     (lists_table),
+      .throttle_table  (throttle_table),
       .order_parity    (order_parity),
       .report_parity   (report_parity),
       .list_parity     (list_parity),
       .free_parity     (free_parity),
       .report_event    (report_event),
       .kill            (kill_host),
+      .pass_status     (pass_status),
       .verdict         (verdict),
-      .report_record   (report_record)
+      .report_record   (report_record),
+      .report_frame    (report_frame)
   );
 
-  // the kill unit behind the kill registers
+  // The kill unit behind the kill registers, with no messages and no walker. Its pass status
+  // stays here, and the bench drives the pass status of control itself.
   ptg_kill #(
-      .NUM_ACCOUNTS(Accounts)
+      .NUM_ACCOUNTS  (Accounts),
+      .MASS_CANCEL_EN(MassCancelEnable)
   ) u_kill (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .pipeline(kill_pipeline),
-      .host    (kill_host)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pipeline   (kill_pipeline),
+      .host       (kill_host),
+      .order_frame(order_frame),
+      .drain      (drain),
+      .walk       (walk),
+      .pass_status(kill_pass_status)
   );
+
+  assign order_frame.start = 1'b0;
+  assign order_frame.start_session = '0;
+  assign order_frame.start_time = '0;
+  assign order_frame.start_bank = 1'b0;
+  assign order_frame.done = 1'b0;
+  assign order_frame.byte_count = '0;
+  assign order_frame.fault = 1'b0;
+  assign drain.message_done = 1'b0;
+  assign walk.pass_take = 1'b0;
+  assign walk.visit_session = '0;
+  assign walk.visit_account = '0;
+  assign walk.pass_active = 1'b0;
+  assign walk.pass_done = 1'b0;
+  assign walk.cancel_built = 1'b0;
 
   initial clk = 1'b0;
   always #1.28 clk = ~clk;
@@ -380,8 +422,8 @@ module tb_ptg_control;
       end
     end
 
-  // stand-in owners: lookup (tables 4 to 6), exposure (7), position (8), book (9 and 12) and
-  // scope lists (13)
+  // stand-in owners: lookup (tables 4 to 6), exposure (7), position (8), book (9 and 12), scope
+  // lists (13) and throttles (10 and 11)
   typedef struct {
     logic                     parity;
     logic [STAGING_WIDTH-1:0] data;
@@ -437,6 +479,7 @@ module tb_ptg_control;
       8: return 2;
       9, 12: return 3;
       13: return 4;
+      10, 11: return 5;
       default: return 0;
     endcase
   endfunction
@@ -484,7 +527,7 @@ module tb_ptg_control;
           book_table.index,
           book_table.write_data
       };
-      default:
+      4:
       sample = '{
           lists_table.request,
           lists_table.write,
@@ -493,6 +536,16 @@ module tb_ptg_control;
           lists_table.table_id,
           lists_table.index,
           lists_table.write_data
+      };
+      default:
+      sample = '{
+          throttle_table.request,
+          throttle_table.write,
+          throttle_table.inject,
+          throttle_table.bank,
+          throttle_table.table_id,
+          throttle_table.index,
+          throttle_table.write_data
       };
     endcase
     return sample;
@@ -521,10 +574,15 @@ module tb_ptg_control;
         if (ack) book_table.read_data <= data;
         if (ack) book_table.parity_error <= parity_error;
       end
-      default: begin
+      4: begin
         lists_table.ack <= ack;
         if (ack) lists_table.read_data <= data;
         if (ack) lists_table.parity_error <= parity_error;
+      end
+      default: begin
+        throttle_table.ack <= ack;
+        if (ack) throttle_table.read_data <= data;
+        if (ack) throttle_table.parity_error <= parity_error;
       end
     endcase
   endtask
@@ -535,13 +593,14 @@ module tb_ptg_control;
       1: exposure_ctrl.init_done <= done;
       2: position_ctrl.init_done <= done;
       3: book_ctrl.init_done <= done;
-      default: lists_ctrl.init_done <= done;
+      4: lists_ctrl.init_done <= done;
+      default: throttle_ctrl.init_done <= done;
     endcase
   endtask
 
   function automatic logic all_init_done();
     return lookup_ctrl.init_done && exposure_ctrl.init_done && position_ctrl.init_done
-        && book_ctrl.init_done && lists_ctrl.init_done;
+        && book_ctrl.init_done && lists_ctrl.init_done && throttle_ctrl.init_done;
   endfunction
 
   initial
@@ -565,7 +624,8 @@ module tb_ptg_control;
           if (lookup_ctrl.init_start !== book_ctrl.init_start
               || lookup_ctrl.init_start !== exposure_ctrl.init_start
               || lookup_ctrl.init_start !== position_ctrl.init_start
-              || lookup_ctrl.init_start !== lists_ctrl.init_start) begin
+              || lookup_ctrl.init_start !== lists_ctrl.init_start
+              || lookup_ctrl.init_start !== throttle_ctrl.init_start) begin
             check(1'b0, "init_start differs between owners");
           end
           if (lookup_ctrl.init_start) begin
@@ -838,6 +898,21 @@ module tb_ptg_control;
     return d;
   endfunction
 
+  // without the ratio window only the TAT reads back
+  function automatic words_t throttle_words(input account_throttle_t entry);
+    words_t d;
+    foreach (d[w]) d[w] = '0;
+    d[0] = entry.gcra_tat[31:0];
+    d[1] = entry.gcra_tat[63:32];
+    if (RatioEnable) begin
+      d[2] = entry.ratio_window[31:0];
+      d[3] = entry.ratio_window[63:32];
+      d[4] = entry.ratio_credits;
+      d[5] = {31'd0, entry.ratio_valid};
+    end
+    return d;
+  endfunction
+
   function automatic logic [31:0] link_word(input link_t entry);
     return {15'd0, entry.valid, entry.slot};
   endfunction
@@ -861,6 +936,8 @@ module tb_ptg_control;
       5, 7: return Accounts;
       8: return 8 * PositionBuckets;
       9: return Orders;
+      10: return Accounts;
+      11: return NUM_SESSIONS;
       12: return 16 * BookBuckets;
       13: return Orders + NUM_SESSIONS + Accounts;
       default: return 0;
@@ -917,6 +994,7 @@ module tb_ptg_control;
   int unsigned expected_reports_unknown;
   int unsigned expected_reports_by_kind[NUM_REPORT_KINDS];
   int unsigned expected_parity_count;
+  int unsigned expected_cancels;
 
   // table access helpers
   task automatic stage_words(input words_t words);
@@ -1039,6 +1117,7 @@ module tb_ptg_control;
     report_templates.bank <= bank;
     order_session.bank    <= bank;
     report_session.bank   <= !bank;
+    throttle_session.bank <= bank;
     @(posedge clk);
     for (int i = 0; i < NUM_TEMPLATES; i++) begin
       check(order_templates.entry[i] === expected_template(model_words(0, bank, i)), $sformatf(
@@ -1051,9 +1130,15 @@ module tb_ptg_control;
             1, bank, i)), $sformatf("report template port bank %0d parity %0d", bank, i));
     end
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      order_session.session  <= 6'(s);
-      report_session.session <= 6'(NUM_SESSIONS - 1 - s);
+      order_session.session    <= 6'(s);
+      report_session.session   <= 6'(NUM_SESSIONS - 1 - s);
+      throttle_session.session <= 6'((s * 5 + 3) % NUM_SESSIONS);
       @(posedge clk);
+      check(throttle_session.entry === expected_session(
+            model_words(2, bank, (s * 5 + 3) % NUM_SESSIONS)
+            ) && throttle_session.parity === ((^throttle_session.entry) ^ model_parity_bad(
+            2, bank, (s * 5 + 3) % NUM_SESSIONS)), $sformatf(
+            "throttle session port bank %0d entry %0d", bank, (s * 5 + 3) % NUM_SESSIONS));
       check(order_session.entry === expected_session(model_words(2, bank, s)
             ) && order_session.parity === ((^order_session.entry) ^ model_parity_bad(2, bank, s)),
             $sformatf("order session port bank %0d entry %0d", bank, s));
@@ -1205,7 +1290,9 @@ module tb_ptg_control;
             expected_reports_by_kind[k]
             ));
     end
-    read_expect(RegCancelsGenerated, 32'd0, Okay);
+    read_value(RegCancelsGenerated, value);
+    check(value == expected_cancels, $sformatf(
+          "%s: CANCELS_GENERATED = %0d, expected %0d", text, value, expected_cancels));
     read_value(RegReportsUnknown, value);
     check(value == expected_reports_unknown, $sformatf(
           "%s: REPORTS_UNKNOWN = %0d, expected %0d", text, value, expected_reports_unknown));
@@ -1220,6 +1307,7 @@ module tb_ptg_control;
     expected_reports_invalid = 0;
     expected_reports_unknown = 0;
     expected_parity_count = 0;
+    expected_cancels = 0;
   endtask
 
   task automatic apply_reset(input int unsigned length);
@@ -1477,9 +1565,9 @@ module tb_ptg_control;
     logic [31:0] value;
     int entries;
     // absent and unknown tables
-    int absent[] = '{10, 11, 14, 15, 31};
-    int read_only[] = '{9, 12, 13};
-    int tables[] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 12, 13};
+    int absent[] = '{14, 15, 31};
+    int read_only[] = '{9, 10, 11, 12, 13};
+    int tables[] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13};
     foreach (absent[i]) begin
       table_command(absent[i], 0, 1'b0, 1'b0, Slverr);
       table_command(absent[i], 0, 1'b1, 1'b0, Slverr);
@@ -1591,7 +1679,7 @@ module tb_ptg_control;
       @(posedge clk);
       if (changed == 0 && order_templates.entry[5] !== previous_entry) changed = cycle;
     end
-    check(changed == w + longint'(SHADOW_HOLD_CYCLES) + 2, $sformatf(
+    check(changed == w + longint'(SHADOW_HOLD_CYCLES) + 3, $sformatf(
           "held template write seen in cycle w + %0d (started in w + %0d)", changed - w, start - w
           ));
     model_set(0, bank, 5, words, 1'b0);
@@ -1806,9 +1894,9 @@ module tb_ptg_control;
     fork
       write_ok(RegTableControl, {19'd0, 5'd2, 6'd0, 1'b0, 1'b0});
       begin
-        // the host event of a flop-table read is raised three cycles after TABLE_CONTROL
+        // the host event of a flop-table read is raised four cycles after TABLE_CONTROL
         do @(posedge clk); while (!s_axil_awready);
-        repeat (2) @(posedge clk);
+        repeat (3) @(posedge clk);
         report_record.price_valid    <= 1'b1;
         report_record.report_invalid <= 1'b1;
         order_parity.event_valid     <= 1'b1;
@@ -1978,7 +2066,7 @@ module tb_ptg_control;
 
   // read-only state tables, served from the owners' stores
   task automatic test_state_tables();
-    int tables[] = '{9, 12, 13};
+    int tables[] = '{9, 10, 11, 12, 13};
     logic first_bad_seen;
     int first_bad_table;
     int first_bad_index;
@@ -2010,7 +2098,14 @@ module tb_ptg_control;
         entry.parity = (^entry.data) ^ bad;
         owner_ram[owner_key(table_e'(table_id), 1'b0, TABLE_INDEX_WIDTH'(index))] = entry;
         case (table_id)
-          9:  expected = order_words(order_entry_t'(entry.data[ORDER_ENTRY_WIDTH-1:0]));
+          9: expected = order_words(order_entry_t'(entry.data[ORDER_ENTRY_WIDTH-1:0]));
+          10:
+          expected = throttle_words(account_throttle_t'(entry.data[ACCOUNT_THROTTLE_WIDTH-1:0]));
+          11: begin
+            foreach (expected[w]) expected[w] = '0;
+            expected[0] = entry.data[31:0];
+            expected[1] = entry.data[63:32];
+          end
           12: expected = way_words(book_way_t'(entry.data[BOOK_WAY_WIDTH-1:0]));
           default: begin
             if (index < Orders) begin
@@ -2032,8 +2127,569 @@ module tb_ptg_control;
       end
     end
     if (first_bad_seen) expect_log(1'b1, first_bad_table, first_bad_index, "state table read");
-    check(owner_port_requests[3] > 20 && owner_port_requests[4] > 10,
-          "book or scope-list owner saw too few requests");
+    check(owner_port_requests[3] > 20 && owner_port_requests[4] > 10 && owner_port_requests[5] > 20,
+          "book, scope-list or throttle owner saw too few requests");
+  endtask
+
+  // report frame strobes, placed by cycle or by offset from the next COMMIT write
+  bit frame_start_at[longint unsigned];
+  bit frame_done_at[longint unsigned];
+  longint start_offsets[$];
+  longint done_offsets[$];
+  bit plan_armed;
+  longint unsigned plan_commit_cycle;
+
+  initial
+    forever begin
+      @(posedge clk);
+      if (plan_armed && s_axil_awready && s_axil_wready && s_axil_wstrb == 4'hF
+          && s_axil_awaddr[11:2] == RegCommit[11:2] && s_axil_wdata[0]) begin
+        foreach (start_offsets[i]) frame_start_at[cycle+start_offsets[i]] = 1'b1;
+        foreach (done_offsets[i]) frame_done_at[cycle+done_offsets[i]] = 1'b1;
+        start_offsets.delete();
+        done_offsets.delete();
+        plan_commit_cycle = cycle;
+        plan_armed = 1'b0;
+      end
+      report_frame.start <= frame_start_at.exists(cycle + 1);
+      report_frame.done  <= frame_done_at.exists(cycle + 1);
+    end
+
+  // returns in the cycle before target, so that a nonblocking assignment lands in target
+  task automatic wait_before(input longint unsigned target, input string text);
+    check(cycle + 1 <= target, $sformatf("%s: cycle %0d already passed", text, target));
+    while (cycle + 1 < target) @(posedge clk);
+  endtask
+
+  typedef struct {
+    longint start_offset;
+    longint done_offset;
+  } frame_plan_t;
+
+  // Reports are placed around a commit in cycle w, by offsets from w. A start offset below zero
+  // places the report a few cycles before the commit. A template write to the old bank is
+  // started right after the commit (early) or after the 24-cycle hold, and must land exactly when
+  // the hold allows.
+  task automatic report_hold_case(input frame_plan_t plans[3], input int count, input bit early,
+                                  input string name);
+    localparam int Index = 9;
+    longint unsigned w;
+    longint unsigned starts[$];
+    longint unsigned dones[$];
+    longint unsigned hold_last;
+    longint unsigned command_cycle;
+    longint unsigned visible;
+    longint unsigned changed;
+    longint unsigned finish;
+    logic bank;
+    words_t words;
+    template_t previous_entry;
+    int unsigned hold_reads;
+
+    current_bank(bank);
+    words = random_words();
+    stage_words(words);
+    write_ok(RegTableIndex, 32'(Index));
+    order_templates.bank <= bank;
+
+    for (int i = 0; i < count; i++) begin
+      if (plans[i].start_offset < 0) begin
+        starts.push_back(cycle + 3);
+        frame_start_at[cycle+3] = 1'b1;
+        repeat (4) @(posedge clk);
+      end else begin
+        start_offsets.push_back(plans[i].start_offset);
+      end
+      done_offsets.push_back(plans[i].done_offset);
+    end
+    plan_armed = 1'b1;
+    commit(w);
+    check(!plan_armed && plan_commit_cycle == w, $sformatf("%s: commit not seen", name));
+    for (int i = 0; i < count; i++) begin
+      if (plans[i].start_offset >= 0) starts.push_back(w + longint'(plans[i].start_offset));
+      dones.push_back(w + longint'(plans[i].done_offset));
+    end
+    previous_entry = order_templates.entry[Index];
+
+    // the hold lasts to w + 24 and to r_sched + 23 = done + 22 of every report that sampled the
+    // old bank, that is every report that started by w + 4
+    hold_last = w + longint'(SHADOW_HOLD_CYCLES);
+    foreach (starts[i]) begin
+      if (starts[i] <= w + longint'(HOST_VISIBLE_DELAY) && dones[i] + longint'(T_R) - 2 > hold_last)
+        hold_last = dones[i] + longint'(T_R) - 2;
+    end
+
+    if (!early) wait_before(w + longint'(SHADOW_HOLD_CYCLES) + 1, name);
+    write_ok(RegTableControl, {19'd0, 5'd0, 6'd0, 1'b0, 1'b1});
+    command_cycle = last_write_cycle;
+    visible = (command_cycle + 1 > hold_last + 1 ? command_cycle + 1 : hold_last + 1) + 2;
+    finish = visible + 10;
+
+    changed = 0;
+    hold_reads = 0;
+    fork
+      while (cycle < finish) begin
+        logic [31:0] value;
+        longint unsigned r;
+        read_value(RegStatus, value);
+        r = last_read_cycle;
+        hold_reads++;
+        check(value[StatusShadowHold] == (r <= hold_last), $sformatf(
+              "%s: SHADOW_HOLD %0d read in w + %0d, hold expected to w + %0d",
+              name,
+              value[StatusShadowHold],
+              r - w,
+              hold_last - w
+              ));
+      end
+      while (cycle < finish) begin
+        @(posedge clk);
+        if (changed == 0 && order_templates.entry[Index] !== previous_entry) changed = cycle;
+      end
+    join
+    check(changed == visible, $sformatf(
+          "%s: held write seen in w + %0d, expected w + %0d (command in w + %0d)",
+          name,
+          changed - w,
+          visible - w,
+          command_cycle - w
+          ));
+    check(hold_reads > 3, $sformatf("%s: too few STATUS reads", name));
+    model_set(0, bank, Index, words, 1'b0);
+    wait_idle();
+    table_read_check(0, Index, 1'b0);
+    wait_hold_end();
+    frame_start_at.delete();
+    frame_done_at.delete();
+  endtask
+
+  task automatic test_report_hold();
+    int unsigned saved_gap;
+    int unsigned saved_bready;
+    int unsigned saved_rready;
+    frame_plan_t none;
+    saved_gap = valid_gap_max;
+    saved_bready = bready_percent;
+    saved_rready = rready_percent;
+    valid_gap_max = 0;
+    bready_percent = 100;
+    rready_percent = 100;
+    none = '{0, 0};
+
+    // a gapped report from before the commit, the write right after the 24-cycle hold
+    report_hold_case('{'{-1, 40}, none, none}, 1, 1'b0, "report open across the commit");
+    report_hold_case('{'{-1, 40}, none, none}, 1, 1'b1, "report open across the commit, early");
+    // first beat in w + 3 samples the old bank, in w + 4 the new one
+    report_hold_case('{'{4, 30}, none, none}, 1, 1'b1, "report started in w + 4");
+    report_hold_case('{'{5, 30}, none, none}, 1, 1'b1, "report started in w + 5");
+    report_hold_case('{'{1, 30}, none, none}, 1, 1'b1, "report started in w + 1");
+    // one-beat reports, started and done in the same cycle
+    report_hold_case('{'{4, 4}, none, none}, 1, 1'b1, "one-beat report in w + 4");
+    report_hold_case('{'{5, 5}, none, none}, 1, 1'b1, "one-beat report in w + 5");
+    // done before the order-side hold ends
+    report_hold_case('{'{-1, 1}, none, none}, 1, 1'b1, "report done in w + 1");
+    report_hold_case('{'{2, 24}, none, none}, 1, 1'b0, "report done in w + 24");
+    // the next report starts in the cycle the previous one is done
+    report_hold_case('{'{-1, 10}, '{10, 40}, none}, 2, 1'b0, "report done beside the next start");
+    report_hold_case('{'{-1, 3}, '{4, 4}, none}, 2, 1'b1, "one-beat report after a done");
+    report_hold_case('{'{1, 12}, '{12, 18}, '{18, 26}}, 3, 1'b0, "three reports, one tracked");
+    report_hold_case('{'{2, 3}, '{3, 4}, '{4, 30}}, 3, 1'b1, "three tracked reports");
+
+    valid_gap_max  = saved_gap;
+    bready_percent = saved_bready;
+    rready_percent = saved_rready;
+  endtask
+
+  // cancel-layout port: requests against the model, answered three cycles later
+  typedef struct {
+    longint unsigned cycle;
+    logic [SESSION_WIDTH-1:0] session;
+  } layout_request_t;
+
+  layout_request_t layout_requests[$];
+  int unsigned layout_responses;
+  int first_layout_table;
+  int first_layout_index;
+  bit first_layout_seen;
+
+  initial
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        layout_requests.delete();
+      end else begin
+        if (cancel_layout.request) layout_requests.push_back('{cycle, cancel_layout.session});
+        if (cancel_layout.response) begin
+          layout_request_t request;
+          logic bank;
+          session_config_t session_entry;
+          cancel_image_t image;
+          template_t cancel_template;
+          logic session_bad;
+          logic image_bad;
+          logic template_bad;
+          layout_responses++;
+          if (layout_requests.size() == 0) begin
+            check(1'b0, "cancel-layout response without a request");
+          end else begin
+            request = layout_requests.pop_front();
+            check(request.cycle + longint'(CANCEL_LAYOUT_LATENCY) == cycle, $sformatf(
+                  "cancel-layout response in cycle %0d for the request in %0d", cycle, request.cycle
+                  ));
+            bank = bank_history[request.cycle];
+            session_entry = expected_session(model_words(2, bank, int'(request.session)));
+            image = expected_cancel(model_words(3, bank, int'(session_entry.layout)));
+            cancel_template = expected_template(model_words(0, bank, int'(image.template_index)));
+            check(cancel_layout.layout === session_entry.layout, $sformatf(
+                  "cancel layout of session %0d bank %0d", request.session, bank));
+            check(cancel_layout.image === image, $sformatf(
+                  "cancel image of session %0d bank %0d layout %0d",
+                  request.session,
+                  bank,
+                  session_entry.layout
+                  ));
+            check(cancel_layout.cancel_template === cancel_template, $sformatf(
+                  "cancel template of session %0d bank %0d, template %0d",
+                  request.session,
+                  bank,
+                  image.template_index
+                  ));
+            template_bad = model_parity_bad(0, bank, int'(image.template_index));
+            session_bad = model_parity_bad(2, bank, int'(request.session));
+            image_bad = model_parity_bad(3, bank, int'(session_entry.layout));
+            if (template_bad || session_bad || image_bad) begin
+              expected_parity_count++;
+              if (!first_layout_seen) begin
+                first_layout_seen = 1'b1;
+                first_layout_table = template_bad ? 0 : session_bad ? 2 : 3;
+                first_layout_index = template_bad ? int'(image.template_index) :
+                    session_bad ? int'(request.session) : int'(session_entry.layout);
+              end
+            end
+          end
+        end
+      end
+    end
+
+  // one request in cycle target
+  task automatic layout_request_at(input longint unsigned target, input int session);
+    wait_before(target, "cancel-layout request");
+    cancel_layout.request <= 1'b1;
+    cancel_layout.session <= 6'(session);
+    @(posedge clk);
+    cancel_layout.request <= 1'b0;
+    cancel_layout.session <= 6'($urandom);
+  endtask
+
+  // writes words to the shadow bank with chosen fields, optionally with bad parity
+  task automatic shadow_write(input int table_id, input int index, input int field,
+                              input logic bad);
+    words_t words;
+    words = random_words();
+    case (table_id)
+      2: words[0][2:1] = 2'(field);
+      3: words[16][11:8] = 4'(field);
+      default: ;
+    endcase
+    if (bad) write_ok(RegParityInject, 32'h100 | 32'(table_id));
+    table_write(table_id, index, words, bad);
+  endtask
+
+  task automatic test_layout_port();
+    logic [31:0] value;
+    longint unsigned w;
+    int unsigned responses_before;
+    int sessions[6];
+    int session_layouts[6];
+    logic session_bad[6];
+    int expected_table[6];
+    int expected_index[6];
+
+    // random traffic over the random contents, across two commits
+    responses_before = layout_responses;
+    write_ok(RegParityLog, 32'd0);
+    first_layout_seen = 1'b0;
+    for (int step = 0; step < 400; step++) begin
+      if (step == 150 || step == 300) begin
+        fork
+          commit(w);
+          for (int i = 0; i < 12; i++) begin
+            cancel_layout.request <= 1'b1;
+            cancel_layout.session <= 6'($urandom);
+            @(posedge clk);
+          end
+        join
+        cancel_layout.request <= 1'b0;
+      end else begin
+        cancel_layout.request <= $urandom_range(2, 0) != 0;
+        cancel_layout.session <= 6'($urandom);
+        @(posedge clk);
+      end
+    end
+    cancel_layout.request <= 1'b0;
+    repeat (8) @(posedge clk);
+    wait_hold_end();
+    if (MassCancelEnable) begin
+      check(layout_responses - responses_before > 200 && layout_requests.size() == 0, $sformatf(
+            "cancel-layout port answered %0d requests, %0d left",
+            layout_responses - responses_before,
+            layout_requests.size()
+            ));
+      if (first_layout_seen) begin
+        expect_log(1'b1, first_layout_table, first_layout_index, "random cancel-layout reads");
+      end
+    end else begin
+      check(layout_responses == 0, "cancel-layout response without MASS_CANCEL_EN");
+      layout_requests.delete();
+    end
+    read_value(RegParityCount, value);
+    check(value == expected_parity_count, $sformatf(
+          "PARITY_COUNT %0d after cancel-layout reads, expected %0d", value, expected_parity_count
+          ));
+
+    // layouts 0 to 3 in the shadow bank: image 0 and template 0 good, template 1 bad, image 2
+    // bad, image 3 and template 3 bad
+    sessions = '{11, 12, 13, 14, 15, 16};
+    session_layouts = '{0, 1, 0, 2, 3, 2};
+    session_bad = '{1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b1};
+    expected_table = '{-1, 0, 2, 3, 0, 2};
+    expected_index = '{0, 1, 13, 2, 3, 16};
+    for (int layout = 0; layout < NUM_LAYOUTS; layout++) begin
+      shadow_write(3, layout, layout, layout >= 2);
+      shadow_write(0, layout, 0, layout == 1 || layout == 3);
+    end
+    foreach (sessions[i]) shadow_write(2, sessions[i], session_layouts[i], session_bad[i]);
+    commit(w);
+    wait_hold_end();
+
+    foreach (sessions[i]) begin
+      int unsigned count_before;
+      write_ok(RegParityLog, 32'd0);
+      read_value(RegParityCount, count_before);
+      first_layout_seen = 1'b0;
+      layout_request_at(cycle + 3, sessions[i]);
+      repeat (8) @(posedge clk);
+      if (MassCancelEnable && expected_table[i] >= 0) begin
+        expect_log(1'b1, expected_table[i], expected_index[i], $sformatf(
+                   "cancel-layout read of session %0d", sessions[i]));
+        read_expect(RegParityCount, count_before + 1, Okay);
+      end else begin
+        expect_log(1'b0, 0, 0, $sformatf("cancel-layout read of session %0d", sessions[i]));
+        read_expect(RegParityCount, count_before, Okay);
+      end
+    end
+
+    // one request a cycle over the six sessions, each read with its own entries
+    write_ok(RegParityLog, 32'd0);
+    first_layout_seen = 1'b0;
+    wait_before(cycle + 3, "back-to-back requests");
+    foreach (sessions[i]) begin
+      cancel_layout.request <= 1'b1;
+      cancel_layout.session <= 6'(sessions[i]);
+      @(posedge clk);
+    end
+    cancel_layout.request <= 1'b0;
+    repeat (8) @(posedge clk);
+    if (MassCancelEnable) expect_log(1'b1, 0, 1, "back-to-back cancel-layout reads");
+    read_value(RegParityCount, value);
+    check(value == expected_parity_count, $sformatf(
+          "PARITY_COUNT %0d after back-to-back cancel-layout reads, expected %0d",
+          value,
+          expected_parity_count
+          ));
+
+    // a cancel-layout event ranks below a free-list event and above a host read event
+    if (MassCancelEnable) begin
+      longint unsigned t;
+      write_ok(RegParityLog, 32'd0);
+      t = cycle + 4;
+      layout_request_at(t, sessions[3]);
+      wait_before(t + longint'(CANCEL_LAYOUT_LATENCY) + 1, "free-list event");
+      free_parity.event_valid <= 1'b1;
+      @(posedge clk);
+      free_parity.event_valid <= 1'b0;
+      expected_parity_count++;
+      repeat (4) @(posedge clk);
+      expect_log(1'b1, 14, 0, "cancel-layout and free-list events in one cycle");
+
+      // a host read of the bad session 13, written on the pins so that its event falls in the
+      // cycle of the cancel-layout event
+      write_ok(RegParityLog, 32'd0);
+      write_ok(RegTableIndex, 32'd13);
+      bready_percent = 100;
+      repeat (4) @(posedge clk);
+      s_axil_awaddr         <= RegTableControl;
+      s_axil_wdata          <= {19'd0, 5'd2, 6'd0, 1'b1, 1'b0};
+      s_axil_wstrb          <= 4'hF;
+      s_axil_awvalid        <= 1'b1;
+      s_axil_wvalid         <= 1'b1;
+      cancel_layout.request <= 1'b1;
+      cancel_layout.session <= 6'(sessions[3]);
+      @(posedge clk);
+      check(s_axil_awready, "TABLE_CONTROL on the pins not accepted at once");
+      s_axil_awvalid        <= 1'b0;
+      s_axil_wvalid         <= 1'b0;
+      cancel_layout.request <= 1'b0;
+      bready_percent = 70;
+      wait_idle();
+      repeat (4) @(posedge clk);
+      expected_parity_count++;
+      expect_log(1'b1, 3, 2, "cancel-layout and host read events in one cycle");
+    end
+    read_value(RegParityCount, value);
+    check(value == expected_parity_count, $sformatf(
+          "PARITY_COUNT %0d after ranked events, expected %0d", value, expected_parity_count));
+
+    // repair the entries, so that later sections see good parity
+    for (int layout = 0; layout < NUM_LAYOUTS; layout++) begin
+      shadow_write(3, layout, layout, 1'b0);
+      shadow_write(0, layout, 0, 1'b0);
+    end
+    foreach (sessions[i]) shadow_write(2, sessions[i], session_layouts[i], 1'b0);
+    commit(w);
+    wait_hold_end();
+    for (int layout = 0; layout < NUM_LAYOUTS; layout++) begin
+      shadow_write(3, layout, layout, 1'b0);
+      shadow_write(0, layout, 0, 1'b0);
+    end
+    foreach (sessions[i]) shadow_write(2, sessions[i], session_layouts[i], 1'b0);
+    write_ok(RegParityLog, 32'd0);
+  endtask
+
+  // mass-cancel status, PASS_DONE and CANCELS_GENERATED
+  longint unsigned last_verdict_cycle;
+
+  always @(posedge clk) if (verdict.valid) last_verdict_cycle = cycle;
+
+  task automatic pulse_cancel_built(input int count);
+    int remaining;
+    remaining = count;
+    while (remaining > 0) begin
+      logic pulse;
+      pulse = $urandom_range(2, 0) != 0;
+      pass_status.cancel_built <= pulse;
+      @(posedge clk);
+      if (pulse) remaining--;
+    end
+    pass_status.cancel_built <= 1'b0;
+  endtask
+
+  task automatic test_pass_status();
+    logic [31:0] value;
+    int unsigned saved_gap;
+
+    for (int pattern = 0; pattern < 4; pattern++) begin
+      pass_status.pass_active  <= pattern[0];
+      pass_status.pass_pending <= pattern[1];
+      @(posedge clk);
+      read_value(RegKillStatus, value);
+      check(value[2:1] == (MassCancelEnable ? 2'(pattern[1:0]) : 2'd0) && value[31:3] == '0,
+            $sformatf(
+            "KILL_STATUS %08h with pass active %0d and pending %0d", value, pattern[0], pattern[1]
+            ));
+    end
+    pass_status.pass_active  <= 1'b0;
+    pass_status.pass_pending <= 1'b0;
+
+    // PASS_DONE
+    write_ok(RegIrqStatus, 32'h7);
+    write_ok(RegIrqMask, 32'h4);
+    read_expect(RegIrqStatus, 32'd0, Okay);
+    pass_status.pass_done <= 1'b1;
+    @(posedge clk);
+    pass_status.pass_done <= 1'b0;
+    repeat (2) @(posedge clk);
+    read_expect(RegIrqStatus, MassCancelEnable ? 32'h4 : 32'h0, Okay);
+    check(irq == MassCancelEnable, "irq with PASS_DONE enabled");
+    write_ok(RegIrqMask, 32'h3);
+    @(posedge clk);
+    check(!irq, "irq with PASS_DONE masked");
+    write_ok(RegIrqStatus, 32'h3);
+    read_expect(RegIrqStatus, MassCancelEnable ? 32'h4 : 32'h0, Okay);
+    write_ok(RegIrqStatus, 32'h4);
+    read_expect(RegIrqStatus, 32'd0, Okay);
+
+    // a pass done in the cycle of a clear keeps the bit
+    saved_gap = valid_gap_max;
+    valid_gap_max = 0;
+    for (int delay = 0; delay < 6; delay++) begin
+      longint unsigned strobe_cycle;
+      longint signed   distance;
+      write_ok(RegIrqStatus, 32'h4);
+      fork
+        write_ok(RegIrqStatus, 32'h4);
+        begin
+          repeat (delay) @(posedge clk);
+          pass_status.pass_done <= 1'b1;
+          strobe_cycle = cycle + 1;
+          @(posedge clk);
+          pass_status.pass_done <= 1'b0;
+        end
+      join
+      repeat (2) @(posedge clk);
+      distance = longint'(strobe_cycle) - longint'(last_write_cycle);
+      read_value(RegIrqStatus, value);
+      check(value[2] == (MassCancelEnable && distance >= 0), $sformatf(
+            "PASS_DONE %0d, strobe %0d cycles after the clear", value[2], distance));
+    end
+    valid_gap_max = saved_gap;
+    write_ok(RegIrqStatus, 32'h4);
+    write_ok(RegIrqMask, 32'd0);
+
+    // CANCELS_GENERATED counts every strobe, back to back or not
+    write_ok(RegControl, 32'd1);
+    clear_expected_counters();
+    pulse_cancel_built(37);
+    if (MassCancelEnable) expected_cancels += 37;
+    repeat (4) @(posedge clk);
+    check_counters("after cancel strobes");
+  endtask
+
+  // A counter clear written in cycle w counts every event from cycle w on and none before.
+  task automatic test_counter_clear_timing();
+    logic [31:0] value;
+    int unsigned saved_gap;
+    saved_gap = valid_gap_max;
+    valid_gap_max = 0;
+    for (int round = 0; round < 3; round++) begin
+      for (int delay = 0; delay < 8; delay++) begin
+        longint unsigned strobe_cycle;
+        longint signed   distance;
+        write_ok(RegControl, 32'd1);
+        repeat (4) @(posedge clk);
+        clear_expected_counters();
+        check_counters("before the clear race");
+        fork
+          begin
+            repeat (round % 2) @(posedge clk);
+            write_ok(RegControl, 32'd1);
+          end
+          begin
+            repeat (delay) @(posedge clk);
+            drive_verdict(int'(REASON_SESSION));
+            pass_status.cancel_built <= 1'b1;
+            strobe_cycle = cycle + 1;
+            @(posedge clk);
+            pass_status.cancel_built <= 1'b0;
+          end
+        join
+        while (verdict_pending.size() != 0) @(posedge clk);
+        repeat (4) @(posedge clk);
+        distance = longint'(strobe_cycle) - longint'(last_write_cycle);
+        read_value(RegCancelsGenerated, value);
+        check(value == 32'(MassCancelEnable && distance >= 0), $sformatf(
+              "CANCELS_GENERATED %0d, strobe %0d cycles after the clear", value, distance));
+        distance = longint'(last_verdict_cycle) - longint'(last_write_cycle);
+        read_value(RegVerdictCount0 + 12'(4 * int'(REASON_SESSION)), value);
+        check(value == 32'(distance >= 0), $sformatf(
+              "VERDICT_COUNT[5] %0d, verdict %0d cycles after the clear", value, distance));
+      end
+    end
+    valid_gap_max = saved_gap;
+    write_ok(RegControl, 32'd1);
+    clear_expected_counters();
+    repeat (4) @(posedge clk);
+    check_counters("after the clear race");
   endtask
 
   // kill registers against a reference of the kill rules, kept by a monitor of the host port
@@ -2268,6 +2924,8 @@ module tb_ptg_control;
     changes_before = kill_changes;
     raise_global_only = 1'b1;
     raise_percent = 100;
+    // the raise of the next cycle may already be drawn in this step
+    @(posedge clk);
     kill_write(0, 0, 1'b1, 1'b0);
     raise_percent = 0;
     raise_global_only = 1'b0;
@@ -2409,6 +3067,21 @@ module tb_ptg_control;
     order_session.session = '0;
     report_session.bank = 1'b0;
     report_session.session = '0;
+    throttle_session.bank = 1'b0;
+    throttle_session.session = '0;
+    cancel_layout.request = 1'b0;
+    cancel_layout.session = '0;
+    pass_status.pass_active = 1'b0;
+    pass_status.pass_pending = 1'b0;
+    pass_status.pass_done = 1'b0;
+    pass_status.cancel_built = 1'b0;
+    report_frame.start = 1'b0;
+    report_frame.start_session = '0;
+    report_frame.start_time = '0;
+    report_frame.start_bank = 1'b0;
+    report_frame.done = 1'b0;
+    report_frame.byte_count = '0;
+    report_frame.fault = 1'b0;
     order_parity.event_valid = 1'b0;
     order_parity.table_id = TABLE_ORDER_TEMPLATE;
     order_parity.index = '0;
@@ -2504,6 +3177,14 @@ module tb_ptg_control;
     $display("control: counters done, %0d checks failed", failed);
     test_state_tables();
     $display("control: state tables done, %0d checks failed", failed);
+    test_report_hold();
+    $display("control: report shadow hold done, %0d checks failed", failed);
+    test_layout_port();
+    $display("control: cancel-layout port done, %0d checks failed", failed);
+    test_pass_status();
+    $display("control: pass status done, %0d checks failed", failed);
+    test_counter_clear_timing();
+    $display("control: counter clear timing done, %0d checks failed", failed);
     test_kill();
     $display("control: kill done, %0d checks failed", failed);
     test_final_reset();

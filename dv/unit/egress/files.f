@@ -6,6 +6,9 @@ rtl/if/ptg_parity_if.sv
 rtl/if/ptg_result_if.sv
 rtl/if/ptg_verdict_if.sv
 rtl/if/ptg_credit_if.sv
+rtl/if/ptg_cancel_if.sv
+rtl/if/ptg_cancel_record_if.sv
+rtl/if/ptg_drain_if.sv
 rtl/ptg_fifo.sv
 rtl/ptg_hold_line.sv
 rtl/ptg_verdict.sv

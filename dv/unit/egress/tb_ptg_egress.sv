@@ -13,6 +13,8 @@ module tb_ptg_egress;
   localparam int CycleLimit = 3_000_000;
   localparam int MinimumFifoPeak = 48;
   localparam int LongStallCycles = 300;
+  localparam int CancelSlots = 4;
+  localparam int CancelRecordSlots = 6;
 
   typedef enum int {
     StreamEgress,
@@ -48,6 +50,9 @@ module tb_ptg_egress;
     int           reset_after;
     bit           drain_after;
     bit           exact_latency;
+    int           cancel_percent;
+    int           overdue_percent;
+    int           record_percent;
   } phase_t;
 
   typedef struct {
@@ -85,6 +90,8 @@ module tb_ptg_egress;
     logic [TABLE_INDEX_WIDTH-1:0]    exposure_index;
     logic                            position_parity;
     logic [TABLE_INDEX_WIDTH-1:0]    position_index;
+    bit                              released;
+    int                              done_cycle;
   } message_t;
 
   typedef struct {
@@ -93,6 +100,7 @@ module tb_ptg_egress;
   } parity_event_t;
 
   typedef struct {
+    int                          id;
     int                          arrival;
     int                          phase;
     logic                        sop;
@@ -110,6 +118,28 @@ module tb_ptg_egress;
     reason_e                  reason;
   } record_beat_t;
 
+  // a generated cancel as the builder presents it
+  typedef struct {
+    int                       due_at;
+    int                       beats;
+    logic [SESSION_WIDTH-1:0] session;
+    logic [DATA_WIDTH-1:0]    data[CANCEL_MAX_BEATS];
+    logic [KEEP_WIDTH-1:0]    last_keep;
+  } cancel_t;
+
+  typedef struct {
+    logic [SESSION_WIDTH-1:0]        session;
+    logic [TEMPLATE_INDEX_WIDTH-1:0] template_index;
+    logic [2:0]                      kind;
+    logic [BYTE_COUNT_WIDTH-1:0]     byte_count;
+    logic [CLORDID_WIDTH-1:0]        clordid;
+    logic [ACCOUNT_ID_WIDTH-1:0]     account;
+    logic [INSTRUMENT_ID_WIDTH-1:0]  instrument;
+    logic [QUANTITY_WIDTH-1:0]       quantity;
+    logic [PRICE_WIDTH-1:0]          price;
+    logic [TIME_WIDTH-1:0]           timestamp;
+  } cancel_record_t;
+
   // dut connections
   logic clk;
   logic rst_n;
@@ -122,9 +152,13 @@ module tb_ptg_egress;
   ptg_result_if book_result ();
   ptg_result_if exposure_result ();
   ptg_result_if position_result ();
+  ptg_result_if throttle_result ();
   ptg_verdict_if verdict ();
   ptg_parity_if order_parity ();
   ptg_credit_if credit ();
+  ptg_cancel_if cancel_port ();
+  ptg_cancel_record_if cancel_record ();
+  ptg_drain_if drain ();
 
   logic                     m_egress_tvalid;
   logic                     m_egress_tready;
@@ -161,6 +195,7 @@ module tb_ptg_egress;
       .book_result    (book_result),
       .exposure_result(exposure_result),
       .position_result(position_result),
+      .throttle_result(throttle_result),
       .verdict        (verdict),
       .order_parity   (order_parity)
   );
@@ -171,6 +206,8 @@ module tb_ptg_egress;
       .held    (held_beat),
       .verdict (verdict),
       .credit  (credit),
+      .cancel  (cancel_port),
+      .drain   (drain),
       .m_tvalid(m_egress_tvalid),
       .m_tready(m_egress_tready),
       .m_tdata (m_egress_tdata),
@@ -196,16 +233,17 @@ module tb_ptg_egress;
   ptg_audit #(
       .ENABLE(AUDIT_ENABLE)
   ) u_audit (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .frame   (frame),
-      .verdict (verdict),
-      .credit  (credit),
-      .m_tvalid(m_audit_tvalid),
-      .m_tready(m_audit_tready),
-      .m_tdata (m_audit_tdata),
-      .m_tkeep (m_audit_tkeep),
-      .m_tlast (m_audit_tlast)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .frame        (frame),
+      .verdict      (verdict),
+      .credit       (credit),
+      .cancel_record(cancel_record),
+      .m_tvalid     (m_audit_tvalid),
+      .m_tready     (m_audit_tready),
+      .m_tdata      (m_audit_tdata),
+      .m_tkeep      (m_audit_tkeep),
+      .m_tlast      (m_audit_tlast)
   );
 
   initial clk = 1'b0;
@@ -219,6 +257,8 @@ module tb_ptg_egress;
   beat_t egress_expected[$];
   record_beat_t notice_expected[$];
   record_beat_t audit_expected[$];
+  cancel_t cancels[$];
+  cancel_record_t cancel_records[$];
 
   int cycle;
   int unsigned failures;
@@ -273,6 +313,28 @@ module tb_ptg_egress;
   int unsigned parity_by_table[NUM_TABLES];
   parity_event_t parity_expected[int];
   int unsigned first_after_reset;
+
+  // cancel insertion and drain strobes
+  int cancel_beat;
+  bit model_cancel_active;
+  bit model_order_active;
+  bit model_order_waiting;
+  bit head_was_due;
+  int last_cancel_end;
+  int done_pointer;
+  int owed_done;
+  bit expected_done_strobe;
+  int unsigned cancels_sent;
+  int unsigned cancel_beats_sent;
+  int unsigned back_to_back_cancels;
+  int unsigned due_at_boundary;
+  int unsigned not_due_at_boundary;
+  int unsigned due_in_message[MAX_MSG_BEATS];
+  int unsigned done_strobes;
+  int unsigned deferred_done;
+  int unsigned cancel_records_taken;
+  int unsigned cancel_records_behind_verdict;
+  int unsigned cancel_records_behind_credit;
   int fifo_peak;
   int egress_waiting;
   bit rst_n_previous;
@@ -310,6 +372,9 @@ module tb_ptg_egress;
     phase.reset_after = -1;
     phase.drain_after = 1'b0;
     phase.exact_latency = 1'b0;
+    phase.cancel_percent = 0;
+    phase.overdue_percent = 0;
+    phase.record_percent = 0;
     return phase;
   endfunction
 
@@ -413,6 +478,89 @@ module tb_ptg_egress;
     phase.ready_percent = 85;
     phase.reset_after = 700;
     phase.drain_after = 1'b1;
+    phases.push_back(phase);
+
+    phase = make_phase("cancels at full rate", 1500, 70, 0, LengthMixed, ReadyAlways, ReadyAlways,
+                       ReadyAlways);
+    phase.cancel_percent = 6;
+    phase.overdue_percent = 30;
+    phase.record_percent = 12;
+    phases.push_back(phase);
+
+    phase = make_phase(
+        "cancels behind full messages",
+        300,
+        100,
+        0,
+        LengthFull,
+        ReadyAlways,
+        ReadyAlways,
+        ReadyAlways
+    );
+    phase.cancel_percent = 4;
+    phase.overdue_percent = 10;
+    phase.record_percent = 12;
+    phases.push_back(phase);
+
+    phase = make_phase(
+        "overdue cancels back to back",
+        600,
+        80,
+        30,
+        LengthMixed,
+        ReadyAlways,
+        ReadyAlways,
+        ReadyAlways
+    );
+    phase.cancel_percent = 12;
+    phase.overdue_percent = 100;
+    phase.record_percent = 30;
+    phases.push_back(phase);
+
+    phase = make_phase(
+        "cancels with random ready",
+        3000,
+        60,
+        15,
+        LengthMixed,
+        ReadyRandom,
+        ReadyRandom,
+        ReadyRandom
+    );
+    phase.cancel_percent = 8;
+    phase.overdue_percent = 40;
+    phase.record_percent = 20;
+    phase.reset_after = 1500;
+    phases.push_back(phase);
+
+    phase = make_phase(
+        "cancels with long stalls",
+        800,
+        60,
+        10,
+        LengthMixed,
+        ReadyLongStall,
+        ReadyRandom,
+        ReadyLongStall
+    );
+    phase.cancel_percent = 8;
+    phase.overdue_percent = 40;
+    phase.record_percent = 25;
+    phase.drain_after = 1'b1;
+    phases.push_back(phase);
+
+    phase = make_phase(
+        "exact latency after cancels",
+        400,
+        70,
+        0,
+        LengthMixed,
+        ReadyAlways,
+        ReadyAlways,
+        ReadyAlways
+    );
+    phase.drain_after = 1'b1;
+    phase.exact_latency = 1'b1;
     phases.push_back(phase);
 
     foreach (phases[index]) begin
@@ -578,6 +726,16 @@ module tb_ptg_egress;
       message.sent_beats = message.beats;
     end
 
+    message.released = release_message;
+    if (release_message) begin
+      message.done_cycle = -1;
+    end else if (message.sent_beats == message.beats) begin
+      message.done_cycle = message.c0 + HOLD_CYCLES + message.beats - 1;
+    end else begin
+      // a faulted message ends in the first cycle without a held beat
+      message.done_cycle = message.c0 + HOLD_CYCLES + message.sent_beats;
+    end
+
     messages.push_back(message);
     id = messages.size() - 1;
     pipeline.push_back(id);
@@ -585,6 +743,7 @@ module tb_ptg_egress;
     else rejected_messages++;
 
     for (int index = 0; index < message.beats; index++) begin
+      beat.id = id;
       beat.arrival = message.c0 + index;
       beat.phase = phase_index;
       beat.sop = index == 0;
@@ -701,6 +860,8 @@ module tb_ptg_egress;
                  TABLE_ACCOUNT_EXPOSURE, TABLE_INDEX_WIDTH'($urandom));
     drive_result(position_result, 1'b0, reason_vector_t'($urandom), 1'($urandom), TABLE_POSITION,
                  TABLE_INDEX_WIDTH'($urandom));
+    drive_result(throttle_result, 1'b0, reason_vector_t'($urandom), 1'($urandom),
+                 TABLE_SESSION_THROTTLE, TABLE_INDEX_WIDTH'($urandom));
   endtask
 
   // outside c27 the results belong to other operations, so they carry noise
@@ -733,6 +894,7 @@ module tb_ptg_egress;
       m_egress_tready = 1'(($urandom));
       m_notice_tready = 1'(($urandom));
       m_audit_tready  = 1'(($urandom));
+      drive_cancels(1'b0);
       return;
     end
 
@@ -784,6 +946,8 @@ module tb_ptg_egress;
                      TABLE_ACCOUNT_EXPOSURE, message.exposure_index);
         drive_result(position_result, 1'b1, message.position_fail, message.position_parity,
                      TABLE_POSITION, message.position_index);
+        // the throttle codes come through the stateless vector here
+        drive_result(throttle_result, 1'b1, '0, 1'b0, TABLE_SESSION_THROTTLE, '0);
       end
     end
 
@@ -811,6 +975,78 @@ module tb_ptg_egress;
     m_egress_tready = stream_ready(StreamEgress);
     m_notice_tready = stream_ready(StreamNotice);
     m_audit_tready  = stream_ready(StreamAudit);
+    drive_cancels(want);
+  endtask
+
+  // cancels and their records, made up while the phase still starts messages
+  task automatic drive_cancels(input bit generate_new);
+    cancel_t item;
+    cancel_record_t record;
+    int keep_bytes;
+    int waiting;
+
+    if (generate_new && cancels.size() < CancelSlots && $urandom_range(
+            99
+        ) < phases[phase_index].cancel_percent) begin
+      item.beats   = $urandom_range(CANCEL_MAX_BEATS, 1);
+      item.session = SESSION_WIDTH'($urandom);
+      foreach (item.data[index]) item.data[index] = random_word();
+      keep_bytes = $urandom_range(BEAT_BYTES, 1);
+      item.last_keep = KEEP_WIDTH'((16'd1 << keep_bytes) - 16'd1);
+      if ($urandom_range(99) < phases[phase_index].overdue_percent) begin
+        item.due_at = cycle - $urandom_range(40);
+      end else begin
+        item.due_at = cycle + $urandom_range(60, 1);
+      end
+      cancels.push_back(item);
+    end
+    if (generate_new && cancel_records.size() < CancelRecordSlots && $urandom_range(
+            99
+        ) < phases[phase_index].record_percent) begin
+      record.session = SESSION_WIDTH'($urandom);
+      record.template_index = TEMPLATE_INDEX_WIDTH'($urandom);
+      record.kind = 3'($urandom);
+      record.byte_count = BYTE_COUNT_WIDTH'($urandom_range(WINDOW_BYTES, 1));
+      record.clordid = random_word();
+      record.account = ACCOUNT_ID_WIDTH'($urandom);
+      record.instrument = INSTRUMENT_ID_WIDTH'($urandom);
+      record.quantity = $urandom;
+      record.price = random_word();
+      record.timestamp = random_word();
+      cancel_records.push_back(record);
+    end
+
+    cancel_port.valid = cancels.size() != 0;
+    waiting = -cancel_beat;
+    foreach (cancels[slot]) waiting += cancels[slot].beats;
+    cancel_port.waiting_beats = WAITING_BEATS_WIDTH'(cancels.size() != 0 ? waiting : 0);
+    if (cancels.size() != 0) begin
+      item = cancels[0];
+      cancel_port.data = item.data[cancel_beat];
+      cancel_port.last = cancel_beat == item.beats - 1;
+      cancel_port.keep = cancel_port.last ? item.last_keep : '1;
+      cancel_port.session = item.session;
+      cancel_port.due = cycle >= item.due_at;
+    end else begin
+      cancel_port.data = random_word();
+      cancel_port.last = 1'($urandom);
+      cancel_port.keep = KEEP_WIDTH'($urandom);
+      cancel_port.session = SESSION_WIDTH'($urandom);
+      cancel_port.due = 1'($urandom);
+    end
+
+    cancel_record.valid = cancel_records.size() != 0;
+    record = cancel_records.size() != 0 ? cancel_records[0] : '{default: '0};
+    cancel_record.session = record.session;
+    cancel_record.template_index = record.template_index;
+    cancel_record.kind = record.kind;
+    cancel_record.byte_count = record.byte_count;
+    cancel_record.clordid = record.clordid;
+    cancel_record.account = record.account;
+    cancel_record.instrument = record.instrument;
+    cancel_record.quantity = record.quantity;
+    cancel_record.price = record.price;
+    cancel_record.timestamp = record.timestamp;
   endtask
 
   // expected content
@@ -907,21 +1143,82 @@ module tb_ptg_egress;
     end
   endtask
 
+  // A due cancel takes the egress at a message boundary, ahead of released beats, and a beat
+  // that is presented stays presented until it is taken.
   task automatic check_egress();
     beat_t beat;
+    cancel_t item;
     int    presented_from;
+    logic  order_presentable;
+    logic  cancel_due;
+    logic  select_cancel;
     logic  expect_valid;
     int    waiting;
 
-    expect_valid = 1'b0;
+    order_presentable = 1'b0;
     if (egress_expected.size() != 0) begin
       beat = egress_expected[0];
       presented_from = beat.arrival + HOLD_CYCLES;
       if (last_departure + 1 > presented_from) presented_from = last_departure + 1;
-      expect_valid = cycle >= presented_from;
+      order_presentable = cycle >= presented_from;
+    end
+    cancel_due = cancels.size() != 0 && cycle >= cancels[0].due_at;
+    select_cancel = model_cancel_active
+        || (!model_order_active && !model_order_waiting && cancel_due);
+    expect_valid = select_cancel || order_presentable;
+
+    // coverage of the cancel rule
+    if (cancels.size() != 0 && !model_cancel_active) begin
+      if (!model_order_active) begin
+        if (cancel_due) due_at_boundary++;
+        else if (order_presentable) not_due_at_boundary++;
+      end else if (cancel_due && !head_was_due) begin
+        due_in_message[position[StreamEgress]]++;
+      end
+    end
+    head_was_due = cancel_due;
+
+    if (cancel_port.ready !== (select_cancel && m_egress_tready)) begin
+      fail($sformatf(
+           "cancel ready %b, expected %b", cancel_port.ready, select_cancel && m_egress_tready));
     end
     if (m_egress_tvalid !== expect_valid) begin
-      fail($sformatf("egress tvalid %b, expected %b", m_egress_tvalid, expect_valid));
+      fail($sformatf(
+           "egress tvalid %b, expected %b (cancel %b)", m_egress_tvalid, expect_valid, select_cancel
+           ));
+    end else if (select_cancel) begin
+      item = cancels[0];
+      if (m_egress_tdata !== item.data[cancel_beat]
+          || m_egress_tkeep !== (cancel_beat == item.beats - 1 ? item.last_keep : '1)
+          || m_egress_tlast !== (cancel_beat == item.beats - 1)
+          || m_egress_tuser !== item.session) begin
+        fail($sformatf(
+             "cancel beat %0d of %0d: data %h keep %h last %b user %0d",
+             cancel_beat,
+             item.beats,
+             m_egress_tdata,
+             m_egress_tkeep,
+             m_egress_tlast,
+             m_egress_tuser
+             ));
+      end
+      if (m_egress_tready === 1'b1) begin
+        if (cancel_beat == 0 && last_cancel_end == cycle - 1 && item.due_at < cycle) begin
+          back_to_back_cancels++;
+        end
+        last_departure = cycle;
+        cancel_beats_sent++;
+        if (cancel_beat == item.beats - 1) begin
+          void'(cancels.pop_front());
+          cancel_beat = 0;
+          cancels_sent++;
+          last_cancel_end = cycle;
+          model_cancel_active = 1'b0;
+        end else begin
+          cancel_beat++;
+          model_cancel_active = 1'b1;
+        end
+      end
     end else if (expect_valid) begin
       if (m_egress_tdata !== beat.data || m_egress_tkeep !== beat.keep
           || m_egress_tlast !== beat.last || m_egress_tuser !== beat.session) begin
@@ -944,8 +1241,11 @@ module tb_ptg_egress;
         egress_beats++;
         if (cycle == beat.arrival + HOLD_CYCLES) exact_beats[beat.phase]++;
         else delayed_beats[beat.phase]++;
+        model_order_active = !beat.last;
+        if (beat.last) messages[beat.id].done_cycle = cycle;
       end
     end
+    model_order_waiting = !select_cancel && expect_valid && m_egress_tready !== 1'b1;
 
     // egress fifo content at the end of this cycle
     waiting = 0;
@@ -956,6 +1256,86 @@ module tb_ptg_egress;
     if (waiting > fifo_peak) fifo_peak = waiting;
     egress_waiting = waiting;
     expected_egress_ok = waiting == 0;
+  endtask
+
+  // one strobe per message in message order, from the cycle after it is done, one per cycle
+  task automatic check_drain();
+    int done_now;
+    if (drain.message_done !== expected_done_strobe) begin
+      fail($sformatf(
+           "message_done %b, expected %b (message %0d next)",
+           drain.message_done,
+           expected_done_strobe,
+           done_pointer
+           ));
+    end
+    if (expected_done_strobe) done_strobes++;
+    done_now = 0;
+    while (done_pointer < messages.size() && messages[done_pointer].done_cycle >= 0
+           && messages[done_pointer].done_cycle <= cycle) begin
+      if (!messages[done_pointer].released && messages[done_pointer].done_cycle < cycle) begin
+        deferred_done++;
+      end
+      done_pointer++;
+      done_now++;
+    end
+    owed_done += done_now;
+    expected_done_strobe = owed_done > 0;
+    if (expected_done_strobe) owed_done--;
+  endtask
+
+  // records of generated cancels, taken beyond the records promised to messages in flight
+  task automatic check_cancel_record(input bit verdict_due);
+    bit expect_ready;
+    record_beat_t beat;
+    cancel_record_t record;
+    logic [DATA_WIDTH-1:0] first;
+
+    expect_ready = !AUDIT_ENABLE || (!verdict_due && RecordDepth - audit_records - in_flight >= 2);
+    if (cancel_record.ready !== expect_ready) begin
+      fail($sformatf(
+           "cancel record ready %b, expected %b (%0d records, %0d in flight)",
+           cancel_record.ready,
+           expect_ready,
+           audit_records,
+           in_flight
+           ));
+    end
+    if (cancel_records.size() == 0) return;
+    if (!expect_ready) begin
+      if (verdict_due) cancel_records_behind_verdict++;
+      else cancel_records_behind_credit++;
+      return;
+    end
+    record = cancel_records.pop_front();
+    cancel_records_taken++;
+    if (!AUDIT_ENABLE) return;
+
+    beat.session = record.session;
+    beat.reason = REASON_NONE;
+    first = '0;
+    first[13:8] = record.session;
+    first[19:16] = record.template_index;
+    first[20] = 1'b1;
+    first[23:21] = record.kind;
+    first[31:24] = record.byte_count;
+    first[33:32] = AUDIT_CANCEL;
+    beat.last = 1'b0;
+    beat.data = first;
+    audit_expected.push_back(beat);
+    beat.data = record.clordid;
+    audit_expected.push_back(beat);
+    beat.data = '0;
+    beat.data[31:0] = record.quantity;
+    beat.data[47:32] = record.instrument;
+    beat.data[63:48] = record.account;
+    audit_expected.push_back(beat);
+    beat.data = record.price;
+    audit_expected.push_back(beat);
+    beat.last = 1'b1;
+    beat.data = record.timestamp;
+    audit_expected.push_back(beat);
+    audit_records++;
   endtask
 
   task automatic check_records(input string name, input logic valid, input logic ready,
@@ -1066,8 +1446,19 @@ module tb_ptg_egress;
     egress_expected.delete();
     notice_expected.delete();
     audit_expected.delete();
-    in_message = 1'b0;
+    in_message  = 1'b0;
     transfer_id = -1;
+    cancels.delete();
+    cancel_records.delete();
+    cancel_beat = 0;
+    model_cancel_active = 1'b0;
+    model_order_active = 1'b0;
+    model_order_waiting = 1'b0;
+    head_was_due = 1'b0;
+    last_cancel_end = -2;
+    done_pointer = messages.size();
+    owed_done = 0;
+    expected_done_strobe = 1'b0;
     last_c0 = -MSG_SPACING;
     last_end = -1;
     force_start = 1'b1;
@@ -1136,10 +1527,12 @@ module tb_ptg_egress;
     end
     check_verdict(verdict_due, reject_due);
     check_order_parity();
+    check_drain();
 
     // record occupancy and messages between frame.start and verdict
     expected_notice_ok = RecordDepth - notice_records > in_flight;
     expected_audit_ok  = !AUDIT_ENABLE || RecordDepth - audit_records > in_flight;
+    check_cancel_record(verdict_due);
     notice_records += int'(reject_due) - int'(notice_done);
     audit_records += int'(verdict_due && AUDIT_ENABLE) - int'(audit_done);
     in_flight += int'(frame.start) - int'(verdict_due);
@@ -1172,7 +1565,9 @@ module tb_ptg_egress;
 
   function automatic bit drained();
     return pipeline.size() == 0 && held_expected.size() == 0 && egress_expected.size() == 0
-        && notice_expected.size() == 0 && audit_expected.size() == 0 && !in_message;
+        && notice_expected.size() == 0 && audit_expected.size() == 0 && !in_message
+        && cancels.size() == 0 && cancel_records.size() == 0 && done_pointer == messages.size()
+        && owed_done == 0 && !expected_done_strobe;
   endfunction
 
   // phase sequencing and resets, decided after the checks of a cycle
@@ -1242,7 +1637,7 @@ module tb_ptg_egress;
         || (AUDIT_ENABLE && blocked_by[StreamAudit] == 0)) begin
       fail("a stalled stream never held back the ingress");
     end
-    if (resets != 2 || lost_in_reset == 0 || first_after_reset != resets + 1) begin
+    if (resets != 3 || lost_in_reset == 0 || first_after_reset != resets + 1) begin
       fail("resets in traffic or the first message after them not exercised");
     end
     if (framing_silent == 0 || framing_partial == 0) fail("framing faults not exercised");
@@ -1275,6 +1670,30 @@ module tb_ptg_egress;
       if (AUDIT_ENABLE && audit_reasons_seen[reason] == 0) begin
         fail($sformatf("no audit record with reason %0d", reason));
       end
+    end
+
+    $display(
+        "cancels: %0d sent (%0d beats), %0d back to back, due at %0d boundaries, not due at %0d",
+        cancels_sent, cancel_beats_sent, back_to_back_cancels, due_at_boundary,
+        not_due_at_boundary);
+    $display("drain: %0d strobes, %0d rejects held behind a released message", done_strobes,
+             deferred_done);
+    $display("cancel records: %0d taken, %0d waited for a verdict, %0d for credit",
+             cancel_records_taken, cancel_records_behind_verdict, cancel_records_behind_credit);
+    if (cancels_sent == 0 || back_to_back_cancels == 0 || due_at_boundary == 0
+        || not_due_at_boundary == 0) begin
+      fail("cancel insertion cases not exercised");
+    end
+    missing = 0;
+    for (int beat = 1; beat < MAX_MSG_BEATS; beat++) begin
+      if (due_in_message[beat] == 0) missing++;
+    end
+    if (missing != 0)
+      fail($sformatf("%0d message positions never saw a cancel become due", missing));
+    if (done_strobes == 0 || deferred_done == 0) fail("drain strobe cases not exercised");
+    if (cancel_records_taken == 0 || (AUDIT_ENABLE && (cancel_records_behind_verdict == 0
+        || cancel_records_behind_credit == 0))) begin
+      fail("cancel record cases not exercised");
     end
   endtask
 

@@ -4,6 +4,7 @@ rtl/if/ptg_list_if.sv
 rtl/if/ptg_table_if.sv
 rtl/if/ptg_parity_if.sv
 rtl/if/ptg_ctrl_if.sv
+rtl/if/ptg_walk_list_if.sv
 rtl/ptg_ram_sp.sv
 rtl/ptg_scope_lists_table.sv
 rtl/ptg_scope_lists.sv

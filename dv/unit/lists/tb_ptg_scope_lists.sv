@@ -48,6 +48,13 @@ module tb_ptg_scope_lists;
   ptg_table_if table_access ();
   ptg_parity_if parity ();
   ptg_ctrl_if ctrl ();
+  ptg_walk_list_if walk ();
+
+  // no walker here
+  assign walk.read = 1'b0;
+  assign walk.read_head = 1'b0;
+  assign walk.read_account = 1'b0;
+  assign walk.read_index = '0;
 
   ptg_scope_lists #(
       .NUM_ACCOUNTS(NUM_ACCOUNTS),
@@ -58,7 +65,8 @@ module tb_ptg_scope_lists;
       .list        (list),
       .table_access(table_access),
       .parity      (parity),
-      .ctrl        (ctrl)
+      .ctrl        (ctrl),
+      .walk        (walk)
   );
 
   initial begin

@@ -22,6 +22,7 @@ module tb_ptg_sequencer;
   ptg_result_if book_result ();
   ptg_result_if exposure_result ();
   ptg_result_if position_result ();
+  ptg_result_if throttle_result ();
   ptg_commit_if commit ();
   ptg_report_event_if report_event ();
   ptg_parity_if report_parity ();
@@ -38,6 +39,7 @@ module tb_ptg_sequencer;
       .book_result    (book_result),
       .exposure_result(exposure_result),
       .position_result(position_result),
+      .throttle_result(throttle_result),
       .commit         (commit),
       .report_event   (report_event),
       .report_parity  (report_parity),
@@ -212,6 +214,10 @@ module tb_ptg_sequencer;
     book_result.valid <= valid;
     exposure_result.valid <= valid;
     position_result.valid <= valid;
+    throttle_result.valid <= valid;
+    throttle_result.source <= r.source;
+    throttle_result.fail <= '0;
+    throttle_result.parity_error <= 1'b0;
     book_result.source <= r.source;
     exposure_result.source <= r.source;
     position_result.source <= r.source;

@@ -1,0 +1,19 @@
+rtl/ptg_pkg.sv
+rtl/if/ptg_beat_if.sv
+rtl/if/ptg_frame_if.sv
+rtl/if/ptg_verdict_if.sv
+rtl/if/ptg_credit_if.sv
+rtl/if/ptg_cancel_order_if.sv
+rtl/if/ptg_cancel_layout_if.sv
+rtl/if/ptg_cancel_if.sv
+rtl/if/ptg_cancel_record_if.sv
+rtl/if/ptg_drain_if.sv
+rtl/ptg_fifo.sv
+rtl/ptg_cancel_builder.sv
+rtl/ptg_egress.sv
+rtl/ptg_audit.sv
+rtl/chk/ptg_fifo_chk.sv
+rtl/chk/ptg_cancel_builder_chk.sv
+rtl/chk/ptg_egress_chk.sv
+rtl/chk/ptg_audit_chk.sv
+dv/unit/cancel_builder/tb_ptg_cancel_path.sv

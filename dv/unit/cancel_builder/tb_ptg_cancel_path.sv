@@ -1,0 +1,461 @@
+module tb_ptg_cancel_path;
+  import ptg_pkg::*;
+
+  localparam int unsigned DefaultSeed = 32'd52_711;
+  localparam int FailPrintLimit = 20;
+  localparam int CycleLimit = 400_000;
+  localparam int DrainLimit = 4_000;
+  // With the egress and the audit always ready, no cancel of a lone pass leaves later than this
+  // after it is due. A pass that starts while the builder still holds cancels of the previous
+  // one starts behind by up to the four buffered cancels, which 64-byte cancels never make up.
+  localparam int LatenessLimit = 16;
+  localparam int FollowingPassLimit = LatenessLimit + 4 * CANCEL_INTERVAL;
+
+  typedef struct {
+    string name;
+    int    passes;
+    int    pass_length;
+    int    visit_percent;
+    int    egress_percent;
+    int    audit_percent;
+    bit    full_length;
+    bit    measure;
+    int    lateness_limit;
+  } phase_t;
+
+  typedef struct {
+    int                       pass_id;
+    int                       index;
+    int                       due_at;
+    logic [SESSION_WIDTH-1:0] session;
+    logic [CLORDID_WIDTH-1:0] clordid;
+    int                       length;
+  } expected_t;
+
+  typedef struct {
+    int                       at;
+    logic [SESSION_WIDTH-1:0] session;
+  } request_t;
+
+  logic clk;
+  logic rst_n;
+  logic [TIME_WIDTH-1:0] time_ns;
+
+  ptg_cancel_order_if visit ();
+  ptg_cancel_layout_if layout ();
+  ptg_cancel_if cancel ();
+  ptg_cancel_record_if cancel_record ();
+  ptg_beat_if held ();
+  ptg_verdict_if verdict ();
+  ptg_credit_if credit ();
+  ptg_drain_if drain ();
+  ptg_frame_if frame ();
+
+  logic                     m_egress_tvalid;
+  logic                     m_egress_tready;
+  logic [   DATA_WIDTH-1:0] m_egress_tdata;
+  logic [   KEEP_WIDTH-1:0] m_egress_tkeep;
+  logic                     m_egress_tlast;
+  logic [SESSION_WIDTH-1:0] m_egress_tuser;
+  logic                     m_audit_tvalid;
+  logic                     m_audit_tready;
+  logic [   DATA_WIDTH-1:0] m_audit_tdata;
+  logic [   KEEP_WIDTH-1:0] m_audit_tkeep;
+  logic                     m_audit_tlast;
+
+  ptg_cancel_builder u_builder (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .time_ns(time_ns),
+      .visit  (visit),
+      .layout (layout),
+      .cancel (cancel),
+      .record (cancel_record)
+  );
+
+  ptg_egress u_egress (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .held    (held),
+      .verdict (verdict),
+      .credit  (credit),
+      .cancel  (cancel),
+      .drain   (drain),
+      .m_tvalid(m_egress_tvalid),
+      .m_tready(m_egress_tready),
+      .m_tdata (m_egress_tdata),
+      .m_tkeep (m_egress_tkeep),
+      .m_tlast (m_egress_tlast),
+      .m_tuser (m_egress_tuser)
+  );
+
+  ptg_audit u_audit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .frame        (frame),
+      .verdict      (verdict),
+      .credit       (credit),
+      .cancel_record(cancel_record),
+      .m_tvalid     (m_audit_tvalid),
+      .m_tready     (m_audit_tready),
+      .m_tdata      (m_audit_tdata),
+      .m_tkeep      (m_audit_tkeep),
+      .m_tlast      (m_audit_tlast)
+  );
+
+  initial clk = 1'b0;
+  always #1.28 clk = ~clk;
+
+  // no order-side messages in this test
+  assign held.valid = 1'b0;
+  assign held.sop = 1'b0;
+  assign held.last = 1'b0;
+  assign held.data = '0;
+  assign held.keep = '0;
+  assign held.index = '0;
+  assign held.session = '0;
+  assign verdict.valid = 1'b0;
+  assign verdict.release_message = 1'b0;
+  assign verdict.reason = REASON_NONE;
+  assign verdict.session = '0;
+  assign verdict.timestamp = '0;
+  assign verdict.matched = 1'b0;
+  assign verdict.template_index = '0;
+  assign verdict.kind = '0;
+  assign verdict.byte_count = '0;
+  assign verdict.clordid = '0;
+  assign verdict.account = '0;
+  assign verdict.instrument = '0;
+  assign verdict.side = SIDE_BUY;
+  assign verdict.quantity = '0;
+  assign verdict.price = '0;
+  assign frame.start = 1'b0;
+  assign frame.start_session = '0;
+  assign frame.start_time = '0;
+  assign frame.start_bank = 1'b0;
+  assign frame.done = 1'b0;
+  assign frame.byte_count = '0;
+  assign frame.fault = 1'b0;
+  assign credit.notice_ok = 1'b1;
+
+  // one cancel image per layout, sessions on layout session mod 4, template 0 writes CLORDID
+  cancel_image_t images[NUM_LAYOUTS];
+  template_t cancel_template;
+
+  phase_t phases[$];
+  expected_t taken[$];
+  expected_t egress_expected[$];
+  expected_t audit_expected[$];
+  request_t requests[$];
+
+  int cycle;
+  int unsigned failures;
+  int phase_index;
+  int passes_started;
+  int pass_orders;
+  int pass_id;
+  int pass_start_cycle;
+  int pass_index;
+  bit walker_valid;
+  order_entry_t walker_order;
+  int egress_beat;
+  int audit_beat;
+  int measured;
+  int max_lateness;
+  int first_departure;
+  int last_departure;
+  int wait_start;
+  int unsigned cancels_out;
+  int unsigned records_out;
+  int unsigned back_to_back;
+  int last_cancel_end;
+
+  task automatic fail(input string text);
+    failures++;
+    if (failures <= FailPrintLimit) $display("FAIL cycle %0d: %s", cycle, text);
+  endtask
+
+  task automatic build_plan();
+    phases.push_back('{"one pass of 64-byte cancels", 1, 600, 100, 100, 100, 1'b1, 1'b1,
+                     LatenessLimit});
+    phases.push_back('{"one pass of short cancels", 1, 600, 100, 100, 100, 1'b0, 1'b1, LatenessLimit
+                     });
+    phases.push_back('{"64-byte passes back to back", 4, 150, 100, 100, 100, 1'b1, 1'b1,
+                     FollowingPassLimit});
+    phases.push_back('{"random walker and egress", 40, 50, 60, 70, 100, 1'b0, 1'b0, 0});
+    phases.push_back('{"audit slower than the cancels", 10, 100, 100, 100, 15, 1'b0, 1'b0, 0});
+  endtask
+
+  task automatic set_tables();
+    cancel_template = '0;
+    cancel_template.valid = 1'b1;
+    cancel_template.kind = 3'(ORDER_CANCEL);
+    cancel_template.fields[FIELD_CLORDID] = '{
+        big_endian: 1'b0,
+        width_m1: 3'd7,
+        offset: 6'd0,
+        present: 1'b1
+    };
+    for (int index = 0; index < NUM_LAYOUTS; index++) begin
+      images[index].image = {16{$urandom}};
+      images[index].template_index = '0;
+      images[index].length = phases[phase_index].full_length ? 8'(WINDOW_BYTES) :
+          8'($urandom_range(16, 8));
+    end
+  endtask
+
+  task automatic drive_cycle();
+    phase_t phase;
+    request_t request;
+    bit active;
+
+    time_ns = time_ns + 64'd3;
+    active  = phase_index < phases.size();
+    if (active) phase = phases[phase_index];
+
+    visit.pass_start = 1'b0;
+    if (rst_n && active && !walker_valid) begin
+      if (pass_orders >= phase.pass_length && passes_started < phase.passes) begin
+        visit.pass_start = 1'b1;
+        pass_orders = 0;
+        passes_started++;
+      end
+      if (pass_orders < phase.pass_length && $urandom_range(99) < phase.visit_percent) begin
+        walker_valid = 1'b1;
+        walker_order = order_entry_t'({14{$urandom}});
+        walker_order.side = SIDE_BUY;
+        pass_orders++;
+      end
+    end
+    visit.valid = walker_valid;
+    visit.order = walker_order;
+
+    layout.response = 1'b0;
+    layout.layout = '0;
+    layout.image = images[0];
+    layout.cancel_template = cancel_template;
+    if (requests.size() != 0 && requests[0].at == cycle) begin
+      request = requests.pop_front();
+      layout.response = 1'b1;
+      layout.layout = LAYOUT_WIDTH'(request.session);
+      layout.image = images[LAYOUT_WIDTH'(request.session)];
+    end
+
+    m_egress_tready = rst_n && active && $urandom_range(99) < phase.egress_percent;
+    m_audit_tready  = rst_n && active && $urandom_range(99) < phase.audit_percent;
+    if (!active) begin
+      m_egress_tready = rst_n;
+      m_audit_tready  = rst_n;
+    end
+  endtask
+
+  task automatic sample_cycle();
+    expected_t item;
+    int lateness;
+    int beats;
+
+    if (visit.pass_start) begin
+      pass_id++;
+      pass_start_cycle = cycle;
+      pass_index = 0;
+    end
+    if (visit.valid && visit.ready) begin
+      item.pass_id = pass_id;
+      item.index   = pass_index;
+      item.due_at  = pass_start_cycle + CANCEL_INTERVAL * pass_index;
+      item.session = visit.order.session;
+      item.clordid = visit.order.clordid;
+      item.length  = 0;
+      taken.push_back(item);
+      pass_index++;
+      walker_valid = 1'b0;
+    end
+    if (layout.request) begin
+      item = taken.pop_front();
+      item.length = int'(images[LAYOUT_WIDTH'(item.session)].length);
+      egress_expected.push_back(item);
+      audit_expected.push_back(item);
+      requests.push_back('{cycle + CANCEL_LAYOUT_LATENCY, item.session});
+    end
+
+    if (drain.message_done !== 1'b0) fail("message_done without messages");
+
+    // egress: cancels in order, never before they are due
+    if (m_egress_tvalid === 1'b1) begin
+      if (egress_expected.size() == 0) begin
+        fail("egress beat with no cancel expected");
+      end else begin
+        item  = egress_expected[0];
+        beats = (item.length + BEAT_BYTES - 1) / BEAT_BYTES;
+        if (m_egress_tuser !== item.session || m_egress_tlast !== (egress_beat == beats - 1)
+            || (egress_beat == 0 && m_egress_tdata !== item.clordid)) begin
+          fail($sformatf(
+               "cancel %0d of pass %0d beat %0d: user %0d last %b data %h",
+               item.index,
+               item.pass_id,
+               egress_beat,
+               m_egress_tuser,
+               m_egress_tlast,
+               m_egress_tdata
+               ));
+        end
+        if (egress_beat == 0 && cycle < item.due_at) begin
+          fail($sformatf(
+               "cancel %0d of pass %0d presented before it is due", item.index, item.pass_id));
+        end
+        if (m_egress_tready === 1'b1) begin
+          if (egress_beat == 0) begin
+            if (last_cancel_end == cycle - 1 && item.due_at < cycle) back_to_back++;
+            if (phases[phase_index].measure) begin
+              lateness = cycle - item.due_at;
+              if (lateness > max_lateness) max_lateness = lateness;
+              if (measured == 0) first_departure = cycle;
+              last_departure = cycle;
+              measured++;
+              if (lateness > phases[phase_index].lateness_limit) begin
+                fail($sformatf(
+                     "cancel %0d of pass %0d left %0d cycles after it was due",
+                     item.index,
+                     item.pass_id,
+                     lateness
+                     ));
+              end
+            end
+          end
+          if (egress_beat == beats - 1) begin
+            void'(egress_expected.pop_front());
+            egress_beat = 0;
+            cancels_out++;
+            last_cancel_end = cycle;
+          end else begin
+            egress_beat++;
+          end
+        end
+      end
+    end
+
+    // audit: one record of type 1 per cancel, in the order of the cancels
+    if (m_audit_tvalid === 1'b1 && m_audit_tready === 1'b1) begin
+      if (audit_expected.size() == 0) begin
+        fail("audit beat with no record expected");
+      end else begin
+        item = audit_expected[0];
+        if (audit_beat == 0 && (m_audit_tdata[33:32] !== AUDIT_CANCEL
+            || m_audit_tdata[13:8] !== item.session || m_audit_tdata[31:24] !== 8'(item.length)
+            || m_audit_tdata[7:0] !== 8'(REASON_NONE) || m_audit_tdata[20] !== 1'b1)) begin
+          fail($sformatf(
+               "audit header %h of cancel %0d of pass %0d", m_audit_tdata, item.index, item.pass_id
+               ));
+        end
+        if (audit_beat == 1 && m_audit_tdata !== item.clordid) begin
+          fail($sformatf("audit order ID %h, expected %h", m_audit_tdata, item.clordid));
+        end
+        if (m_audit_tlast !== (audit_beat == AUDIT_BEATS - 1)) fail("audit tlast misplaced");
+        if (audit_beat == AUDIT_BEATS - 1) begin
+          void'(audit_expected.pop_front());
+          audit_beat = 0;
+          records_out++;
+        end else begin
+          audit_beat++;
+        end
+      end
+    end
+  endtask
+
+  function automatic bit drained();
+    return !walker_valid && taken.size() == 0 && egress_expected.size() == 0
+        && audit_expected.size() == 0 && requests.size() == 0;
+  endfunction
+
+  task automatic start_phase();
+    passes_started = 0;
+    pass_orders = 1 << 30;
+    measured = 0;
+    max_lateness = 0;
+    wait_start = cycle;
+    set_tables();
+    $display("phase %0d: %s", phase_index, phases[phase_index].name);
+  endtask
+
+  task automatic advance_plan();
+    phase_t phase;
+    real interval;
+    if (phase_index >= phases.size()) return;
+    phase = phases[phase_index];
+    if (passes_started < phase.passes || pass_orders < phase.pass_length || !drained()) begin
+      if (passes_started < phase.passes || pass_orders < phase.pass_length) wait_start = cycle;
+      if (cycle - wait_start > DrainLimit) begin
+        fail($sformatf("phase %s did not drain", phase.name));
+        phase_index = phases.size();
+      end
+      return;
+    end
+    if (phase.measure) begin
+      interval = real'(last_departure - first_departure) / real'(measured - 1);
+      $display("%s: %0d cancels, mean interval %0.3f cycles, latest %0d cycles after due",
+               phase.name, measured, interval, max_lateness);
+      if (measured != phase.passes * phase.pass_length) fail("cancels missing at full rate");
+      if (interval > real'(CANCEL_INTERVAL) + 0.05) fail("cancel rate below one per 8 cycles");
+    end
+    phase_index++;
+    if (phase_index < phases.size()) start_phase();
+  endtask
+
+  initial begin
+    int unsigned seed;
+    seed = DefaultSeed;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("cancel path: seed %0d", seed);
+
+    build_plan();
+    cycle = 0;
+    failures = 0;
+    phase_index = 0;
+    pass_id = 0;
+    egress_beat = 0;
+    audit_beat = 0;
+    last_cancel_end = -2;
+    walker_valid = 1'b0;
+    time_ns = 64'd1000;
+    rst_n = 1'b0;
+    start_phase();
+    drive_cycle();
+    repeat (4) begin
+      @(posedge clk);
+      cycle++;
+      @(negedge clk);
+      drive_cycle();
+    end
+    rst_n = 1'b1;
+    drive_cycle();
+
+    while (phase_index < phases.size()) begin
+      @(posedge clk);
+      sample_cycle();
+      advance_plan();
+      cycle++;
+      if (cycle > CycleLimit) begin
+        fail("time-out");
+        break;
+      end
+      if (failures > FailPrintLimit) break;
+      @(negedge clk);
+      drive_cycle();
+    end
+
+    $display("cancels %0d, records %0d, %0d back to back", cancels_out, records_out, back_to_back);
+    if (cancels_out == 0 || cancels_out != records_out || back_to_back == 0) begin
+      fail("cancels and records not all out, or no cancels back to back");
+    end
+    if (failures == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("%0d errors", failures);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,16 @@
+dv/unit/throttle/waivers.vlt
+rtl/ptg_pkg.sv
+rtl/if/ptg_frame_if.sv
+rtl/if/ptg_table_if.sv
+rtl/if/ptg_verdict_if.sv
+rtl/if/ptg_result_if.sv
+rtl/if/ptg_commit_if.sv
+rtl/if/ptg_report_event_if.sv
+rtl/if/ptg_parity_if.sv
+rtl/if/ptg_kill_host_if.sv
+rtl/if/ptg_check_if.sv
+rtl/ptg_sequencer.sv
+rtl/chk/ptg_sequencer_chk.sv
+rtl/ptg_verdict.sv
+rtl/chk/ptg_verdict_chk.sv
+dv/unit/throttle/tb_ptg_throttle_merge.sv
