@@ -832,7 +832,8 @@ A cancel is built from the cancel image of the session's ``LAYOUT``: the image b
 ``LENGTH``, with every present field of the image's cancel template overwritten by the order's
 value (``CLORDID``, ``ACCOUNT``, ``INSTRUMENT``, ``SIDE`` as the template's side code,
 ``QUANTITY`` as the open quantity, ``PRICE`` as wire price, which is the tick price when the scale is
-1, and ``LENGTH`` as the image length). Cancel k of a pass is due at the pass start + 8k. A due
+1, and ``LENGTH`` as the image length). Cancel k of a pass (k from 0) is due at the pass start + 8k,
+where the pass start is the cycle in which the pass builds its first cancel. A due
 cancel takes the next message boundary on the egress ahead of released messages, and overdue
 cancels leave back to back, so the pass emits one cancel every 8 cycles while in-scope orders remain.
 Exposure is released only by the exchange's cancel confirm.
@@ -848,7 +849,8 @@ stored data. Note that the ``PRICE`` field carries the order's price in ticks, w
 price only when the cancel template's ``PRICE_SCALE`` is 1.
 
 ``KILL_STATUS`` shows a pass running (pass active) and at least one scope waiting for its pass
-(pass pending). ``IRQ_STATUS.PASS_DONE`` is set when a pass ends, and ``CANCELS_GENERATED`` counts
+(pass pending). A pass ends when it has visited its last order, and a few of its cancels can then
+still wait for the egress. ``IRQ_STATUS.PASS_DONE`` is set when a pass ends, and ``CANCELS_GENERATED`` counts
 every cancel when it is built. Every generated cancel has an audit record. With
 ``MASS_CANCEL_EN`` = 0 the ``MASS_CANCEL`` bit of ``KILL_CONTROL`` is ignored and the kills alone
 take effect, the pass bits and ``CANCELS_GENERATED`` read as zero, and ``PASS_DONE`` never sets.

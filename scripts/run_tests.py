@@ -15,6 +15,9 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
     "--x-initial", "unique", "--x-assign", "unique",
     "--timescale", "1ns/1ps",
+    # Light C++ optimization: the builds take most of the run time, and -O1 on the evaluation
+    # code keeps the tests about as fast as the default -Os.
+    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0",
     "rtl/lint/verilator.vlt",
 ]
 RUN_FLAGS = ["+verilator+rand+reset+2"]
