@@ -643,7 +643,8 @@ has one commit cycle, and the serialization order is the order of commit cycles.
 
 * An order-side message commits in c25, whatever its kind or verdict.
 * Every report, valid or not, is ready in r_sched + **T_R** with **T_R = 24**. A host write to a
-  state table (account exposure or position) whose ``TABLE_CONTROL`` write is accepted in cycle w
+  state table (account exposure, position, account throttle or session throttle) whose
+  ``TABLE_CONTROL`` write is accepted in cycle w
   is ready in w + **T_H** with **T_H = 4**. Reports and host state writes are served in order of
   their ready cycles, a report first on a tie. Each commits in the first cycle at or after its
   ready cycle that is at least 2 cycles from every order commit and at least 2 cycles after the
@@ -786,17 +787,19 @@ that does not conform fails with ``SESSION_THROTTLE`` or ``ACCOUNT_THROTTLE``.
 The ratio window (``RATIO_EN``) applies to new orders and replaces of an account whose
 ``RATIO_ENABLE`` is set. The account throttle entry holds a window number, a credit count and a
 ``RATIO_VALID`` bit, all zero after reset. A message's window is w = now >> ``WINDOW_SHIFT``. The
-credits in effect are ``BASE_ALLOWANCE`` when ``RATIO_VALID`` is clear or w is above the stored
-window (a new window), and the stored credits otherwise. The message fails with ``RATIO`` when the
-credits in effect are zero. A released message stores the window max(w, stored window), the credits
-in effect minus one and sets ``RATIO_VALID``.
+credits in effect are ``BASE_ALLOWANCE`` when ``RATIO_VALID`` is clear or w differs from the
+stored window (a new window), and the stored credits otherwise. The message fails with ``RATIO``
+when the credits in effect are zero. A released message stores its window w, the credits in effect
+minus one and sets ``RATIO_VALID``. A window that differs counts as new in either direction, so a
+change of ``WINDOW_SHIFT`` starts a new window at the next message.
 
 A fill report that applies to its order (see Reports) adds credits to the account of the order when
 ``RATIO_EN`` is set and the account's ``RATIO_ENABLE`` is set in the bank active at the report's
 first beat. With w = t >> ``WINDOW_SHIFT``, where t is the ``time_ns`` sampled at the report's first
-beat, the new credits are ``BASE_ALLOWANCE`` + ``FILL_RATIO`` in a new window (as above) and the
-stored credits + ``FILL_RATIO`` otherwise, saturating at 2^32 - 1, and the window and
-``RATIO_VALID`` are stored as for a message.
+beat, the new credits are ``BASE_ALLOWANCE`` + ``FILL_RATIO`` when ``RATIO_VALID`` is clear or w is
+above the stored window, and the stored credits + ``FILL_RATIO`` otherwise, saturating at
+2^32 - 1. The fill stores the larger of w and the stored window and sets ``RATIO_VALID``, so a fill
+timed in an earlier window than the last message adds its credits to the current window.
 
 Throttle state changes only for a released new order or replace and for an applied fill. The state
 of a message that is rejected for any reason, including a throttle of another bucket, is left
@@ -805,13 +808,17 @@ like the other state tables, so a message sees the changes of every message and 
 before it. With ``RATIO_EN`` = 0 the ratio check always passes and the window, credit and
 ``RATIO_VALID`` fields of table 10 read as zero.
 
+A parity error in a throttle entry is repaired by a host write of the entry (tables 10 and 11).
+Until then the session or account rejects new orders and replaces with ``PARITY`` and drops its
+fills, as the parity rules say.
+
 Kill and mass cancel
 --------------------
 
 A kill sets or clears the global kill, a session's kill or an account's kill through
 ``KILL_CONTROL``. A kill written in cycle w applies to every message whose first beat is in c0 >= w
 + 4 and to none before. A killed scope rejects new orders and replaces with ``KILLED``. It does not
-stop cancels or reports. A ``KILL_CONTROL`` write for a session or account beyond the table has no
+stop cancels or reports. A ``KILL_CONTROL`` write for a session or account beyond the table, or with scope 3, has no
 effect. ``KILL_STATUS``, ``SESSION_KILL_LO``, ``SESSION_KILL_HI`` and ``ACCOUNT_KILL_STATE`` show
 the kill state that a message with its first beat in the cycle of the read would use, so a write
 shows from w + 4. ``IRQ_STATUS.KILL`` is set when a write or a report changes a kill bit. When a write and a
@@ -822,10 +829,12 @@ A kill write with ``MASS_CANCEL`` set marks its scope for a pass. Each scope has
 pending-pass bit, so a kill write always takes effect at once and its request cannot be lost. The
 walker serves pending scopes one at a time (global first, then sessions, then accounts, each by
 number). A pass for a kill written in cycle w starts no earlier than w + 36 and only once every
-message with c0 <= w + 3 has left the egress. A pass follows the scope's list of live orders (a
+message with c0 <= w + 3 has left the egress or been dropped as rejected. A pass follows the scope's list of live orders (a
 global pass follows every session list in turn). For every order whose session, account or the
-global kill is set at its visit, it builds a cancel. A delete of the order under the walker's cursor
-advances the cursor. On a parity error in a list link or head, the event is logged and the pass is
+global kill is set at its visit, it builds a cancel. When the order under the walker's cursor
+leaves its lists (it ends, with or without a pending replace), the cursor moves to that order's
+successor in the list being walked, in the same commit, so the walker never follows the links of an
+order that has left its lists. On a parity error in a list link or head, the event is logged and the pass is
 completed by a scan of every order-store slot for live orders in scope.
 
 A cancel is built from the cancel image of the session's ``LAYOUT``: the image bytes up to its
@@ -838,19 +847,31 @@ cancel takes the next message boundary on the egress ahead of released messages,
 cancels leave back to back, so the pass emits one cancel every 8 cycles while in-scope orders remain.
 Exposure is released only by the exchange's cancel confirm.
 
+A cancel is built only when its audit record can be written beyond the records that the audit FIFO
+keeps for the order-side messages in the pipeline, so a stalled audit stream holds the pass and
+never costs a verdict record. Released messages share the egress and the audit stream with the
+cancels of a pass. With 48-byte orders back to back on the other sessions, cancels of 3 beats leave
+5 beats in 8 to released messages and their audit records need 5 of every 8 audit beats, so the
+ingress slows to about one message in 13 cycles while the pass runs. A cancel image of 57 bytes or
+more takes every message boundary, and released messages then wait until the pass ends.
+
 A scan after a list parity error visits the live orders of the pass's scope in slot order (every
-live order for a global pass), with the same rule for building a cancel. An order can be visited
+live order for a global pass), with the same rule for building a cancel, and skips the orders that
+the pass has already cancelled before the error. An order can be visited
 by more than one pass, for example by a global pass and then by a pass of its account before the
 exchange has confirmed the first cancel, and each visit that finds its kill set builds a cancel. The
 exchange answers the later ones with cancel rejects. The cancel image, the cancel template and the
 session's ``LAYOUT`` are read in the bank active when the cancel is built. A parity error in one of
 them is a parity event logged with that table and index, and the cancel is still built from the
-stored data. Note that the ``PRICE`` field carries the order's price in ticks, which is the wire
-price only when the cancel template's ``PRICE_SCALE`` is 1.
+stored data. Note that the ``PRICE`` field carries the order's open price in ticks, unscaled (not
+the price of a pending replace), which is the wire price only when the cancel template's
+``PRICE_SCALE`` is 1.
 
 ``KILL_STATUS`` shows a pass running (pass active) and at least one scope waiting for its pass
-(pass pending). A pass ends when it has visited its last order, and a few of its cancels can then
-still wait for the egress. ``IRQ_STATUS.PASS_DONE`` is set when a pass ends, and ``CANCELS_GENERATED`` counts
+(pass pending). Pass pending reads set from w + 4 at the latest after a write with ``MASS_CANCEL``,
+until the pass of that scope starts. A pass ends when it has visited its last order, and a few of
+its cancels can then still wait for the egress. A pass over a scope without live orders ends
+without a cancel. ``IRQ_STATUS.PASS_DONE`` is set when a pass ends, and ``CANCELS_GENERATED`` counts
 every cancel when it is built. Every generated cancel has an audit record. With
 ``MASS_CANCEL_EN`` = 0 the ``MASS_CANCEL`` bit of ``KILL_CONTROL`` is ignored and the kills alone
 take effect, the pass bits and ``CANCELS_GENERATED`` read as zero, and ``PASS_DONE`` never sets.
@@ -862,8 +883,8 @@ Host writes to templates, session config, cancel images, instrument config and a
 the shadow bank. A write of ``COMMIT`` in cycle w flips the active bank for every message whose
 first beat is in c0 >= w + 4, and for no message before. Host table writes to banked tables are
 held after a commit until every order-side message that sampled the old bank has read its tables,
-which takes 24 cycles, and until every report whose first beat came before the commit has reached
-its ready cycle r_sched + T_R, by which it has read its template, its session entry and, for a
+which takes 24 cycles, and until every report whose first beat came before w + 4 (and which so uses
+the old bank) has reached its ready cycle r_sched + T_R, by which it has read its template, its session entry and, for a
 fill, its account config entry (``STATUS.SHADOW_HOLD``). A long or gapped report therefore extends
 the hold until it has been scheduled. Software brings the new shadow bank up to date itself.
 
@@ -1086,12 +1107,12 @@ beyond an entry's width are written as zero by a read and ignored by a write.
      - account throttle
      - ``NUM_ACCOUNTS``
      - no
-     - RO
+     - RW, commits at w + T_H
    * - 11
      - session throttle
      - 64
      - no
-     - RO
+     - RW, commits at w + T_H
    * - 12
      - book index (half x ``NUM_BOOK_BUCKETS`` x 8 + bucket x 8 + way)
      - 16 x ``NUM_BOOK_BUCKETS``
@@ -1103,9 +1124,9 @@ beyond an entry's width are written as zero by a read and ignored by a write.
      - no
      - RO
 
-A write to a read-only table answers ``SLVERR``. A host write to the account exposure or the
-position table replaces the whole entry and is a commit of its own (see State and commit order).
-Software that writes them takes over keeping them consistent with the book.
+A write to a read-only table answers ``SLVERR``. A host write to the account exposure, the position
+table or a throttle table replaces the whole entry and is a commit of its own (see State and commit
+order). Software that writes them takes over keeping them consistent with the book.
 
 Entry layouts
 ~~~~~~~~~~~~~
@@ -1310,7 +1331,8 @@ Bit *n* of the staging window is bit n mod 32 of ``DATA``\ (n div 32).
      - GCRA TAT (ns)
 
 A host read of a throttle table returns the entry as left by every commit before the
-``TABLE_CONTROL`` write, like the other state tables.
+``TABLE_CONTROL`` write, like the other state tables. With ``RATIO_EN`` = 0 a write ignores the
+ratio fields.
 
 A deleted order's order-store entry has ``LIVE`` and ``ENDED`` clear, and the rest of it is left as
 it was. An empty index way has ``VALID`` clear and the rest of it is left as it was. The links of a

@@ -255,7 +255,9 @@ w + 36 has passed and the count of messages finished at the egress (``ptg_drain_
 the count of messages started by w + 3. A pipelined find-first over 64 groups of 64 account bits
 offers one scope at a time to the walker, global first, then sessions, then accounts.
 
-``ptg_cancel_gen`` walks the scope's list through a read port of ``ptg_scope_lists`` and reads each
+``ptg_cancel_gen`` walks the scope's list through a read port of ``ptg_scope_lists`` (a global pass
+moves from the end of one session list straight to the next occupied one, from a vector of the
+session heads' valid bits) and reads each
 visited order through a read port of the order store in ``ptg_book``, both at the lowest RAM
 priority. The lists unit applies every unlink of the cycle to the walker's cursor and to the slot
 it has read as next, so a delete under the cursor advances it. An order is handed to the builder
@@ -266,8 +268,9 @@ scan skips orders already cancelled in the same pass.
 
 ``ptg_cancel_builder`` reads the session's ``LAYOUT``, the cancel image and the cancel template
 through ``ptg_cancel_layout_if`` (three cycles, in ``ptg_control``), overwrites the template's
-fields with the order's values byte by byte, and keeps up to four built cancels. Cancel k of a pass
-is due from the pass start + 8k. ``ptg_egress`` sends a due cancel at the next message boundary,
+fields with the order's values byte by byte, and keeps up to four built cancels. The due clock of a
+pass starts when its first cancel reaches the builder output, nine cycles after the builder takes
+the order, and cancel k is due eight cycles apart from there. ``ptg_egress`` sends a due cancel at the next message boundary,
 ahead of released beats, which then wait in the egress FIFO. The FIFO is empty whenever a message
 starts, so it never holds more than the beats of the hold line and one message. The builder takes
 an order only when it has room for the cancel and its audit record, so a stalled egress or audit
