@@ -20,13 +20,16 @@ module ptg_cancel_builder
 
   localparam int LOOKUP_STAGES = CANCEL_LAYOUT_LATENCY + 1;
 
+  // cycles from a take to its cancel at the buffer output
+  localparam int BUILD_LATENCY = LOOKUP_STAGES + 5;
+
   // A cancel is taken only while at most BUFFER_DEPTH cancels are ahead of it, and each of those
   // leaves no earlier than it is due, so no cancel is taken more than 8 x BUFFER_DEPTH cycles
   // before it is due.
   localparam int DELAY_WIDTH = 8;
   localparam int LEAD_WIDTH = 32;
   localparam logic signed [LEAD_WIDTH-1:0] LEAD_FLOOR = -(2 ** (LEAD_WIDTH - 2));
-  localparam logic signed [LEAD_WIDTH-1:0] LEAD_RESTART = 0;
+  localparam logic signed [LEAD_WIDTH-1:0] LEAD_RESTART = BUILD_LATENCY;
   localparam logic signed [LEAD_WIDTH-1:0] LEAD_AFTER_TAKE = CANCEL_INTERVAL - 1;
   localparam logic signed [LEAD_WIDTH-1:0] LEAD_IDLE = -1;
   localparam logic [DELAY_WIDTH-1:0] DELAY_MAX = '1;
@@ -97,9 +100,24 @@ module ptg_cancel_builder
       && int'(record_count) + int'(in_flight) < RECORD_DEPTH;
   assign take = visit.valid && visit.ready;
 
+  // The due clock of a pass starts when its first cancel is built, so that first cancel is due as
+  // soon as it reaches the buffer output. The walker needs a variable time after the pass start to
+  // reach the first order in scope.
+  logic first_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_pending <= 1'b0;
+    end else if (take) begin
+      first_pending <= 1'b0;
+    end else if (visit.pass_start) begin
+      first_pending <= 1'b1;
+    end
+  end
+
   // Lead is the due cycle of the next cancel of the pass minus the current cycle. Both sums are
   // formed ahead of the take, which arrives late in the cycle.
-  assign lead_current = visit.pass_start ? LEAD_RESTART : lead;
+  assign lead_current = visit.pass_start || first_pending ? LEAD_RESTART : lead;
   assign lead_after_take = lead_current + LEAD_AFTER_TAKE;
   assign lead_after_idle = (lead_current == LEAD_FLOOR) ? LEAD_FLOOR : lead_current + LEAD_IDLE;
 

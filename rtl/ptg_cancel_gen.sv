@@ -138,22 +138,26 @@ module ptg_cancel_gen
   // the unlink of the slot being read gives its next link at that commit, a later unlink of that
   // replacement moves it on, and from the snapshot age an unlink whose previous link is the slot
   // read (or that has none, for a head) replaces the successor.
-  walk_state_e                 walk_state;
-  logic                        request_head;
-  link_t                       cursor;
-  slot_t                       current;
-  logic                        current_removed;
-  logic        [AGE_WIDTH-1:0] flight_age;
-  link_t                       replacement;
-  logic                        replacement_valid;
-  link_t                       replacement_next;
-  logic                        replacement_valid_next;
-  logic                        current_removed_next;
-  logic                        issue;
-  link_t                       successor;
-  logic                        list_ended;
-  logic                        last_list;
-  logic        [          1:0] settle;
+  walk_state_e                     walk_state;
+  logic                            request_head;
+  link_t                           cursor;
+  slot_t                           current;
+  logic                            current_removed;
+  logic        [    AGE_WIDTH-1:0] flight_age;
+  link_t                           replacement;
+  logic                            replacement_valid;
+  link_t                           replacement_next;
+  logic                            replacement_valid_next;
+  logic                            current_removed_next;
+  logic                            issue;
+  link_t                           successor;
+  logic                            list_ended;
+  logic                            last_list;
+  logic        [              1:0] settle;
+  logic                            next_list;
+  logic        [ NUM_SESSIONS-1:0] later_sessions;
+  logic        [ NUM_SESSIONS-1:0] candidates;
+  logic        [SESSION_WIDTH-1:0] first_candidate;
 
   assign list.read = pass_state == PASS_WALK && walk_state == WALK_REQUEST && settle == '0
       && (request_head || (cursor.valid && visit_space));
@@ -189,9 +193,29 @@ module ptg_cancel_gen
       || walk_session == SESSION_WIDTH'(unsigned'(NUM_SESSIONS - 1));
   assign list_ended = (walk_state == WALK_WAIT && list.answer && !list.answer_error
       && !successor.valid) || (walk_state == WALK_REQUEST && !request_head && !cursor.valid);
-  assign walk_done = list_ended && last_list;
+  assign next_list = list_ended && !last_list && candidates != '0;
+  assign walk_done = list_ended && !next_list;
   assign switch_to_scan = (walk_state == WALK_WAIT && list.answer && list.answer_error)
       || list.untrusted;
+
+  // Next occupied session of a global pass, found among the heads of the cycle before the list
+  // end. The first list end comes at least seven cycles after the pass start, and the heads of the
+  // cycle before it hold every insert that arrived by the pass start, so a session skipped as
+  // empty holds only orders inserted later. Shortening the settle breaks this.
+  assign later_sessions = {NUM_SESSIONS{1'b1}} << (int'(walk_session) + 1);
+
+  always_ff @(posedge clk) begin
+    candidates <= list.session_occupied & later_sessions;
+  end
+
+  always_comb begin
+    first_candidate = '0;
+    for (int session = NUM_SESSIONS - 1; session >= 0; session--) begin
+      if (candidates[session]) begin
+        first_candidate = SESSION_WIDTH'(unsigned'(session));
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -230,8 +254,8 @@ module ptg_cancel_gen
               replacement       <= removed_next;
               replacement_valid <= 1'b1;
             end
-          end else if (list_ended) begin
-            walk_session <= walk_session + 1'b1;
+          end else if (next_list) begin
+            walk_session <= first_candidate;
             request_head <= 1'b1;
           end else if (list.remove && cursor.valid && list.remove_slot == cursor.slot) begin
             cursor <= removed_next;
@@ -248,8 +272,8 @@ module ptg_cancel_gen
             walk_state   <= WALK_REQUEST;
             request_head <= 1'b0;
             cursor       <= successor;
-            if (list_ended) begin
-              walk_session <= walk_session + 1'b1;
+            if (next_list) begin
+              walk_session <= first_candidate;
               request_head <= 1'b1;
             end
           end

@@ -471,6 +471,14 @@ module ptg_scope_lists
             session_next: session_next
         };
     assign walk.untrusted = untrusted;
+
+    // occupied session lists
+    always_comb begin
+      for (int session = 0; session < NUM_SESSIONS; session++) begin
+        walk.session_occupied[session] = session_head_word[session][LINK_WIDTH-1]
+            || ^session_head_word[session];
+      end
+    end
   end else begin : g_no_walk
     assign walk.ready = 1'b0;
     assign walk.answer = 1'b0;
@@ -482,6 +490,7 @@ module ptg_scope_lists
     assign walk.remove_account = '0;
     assign walk.remove_links = '0;
     assign walk.untrusted = 1'b0;
+    assign walk.session_occupied = '0;
     assign walk_session_next_read = 1'b0;
     assign walk_account_next_read = 1'b0;
     assign walk_account_head_read = 1'b0;

@@ -1,9 +1,10 @@
 module ptg_cancel_builder_chk
   import ptg_pkg::*;
 #(
-    parameter int BUFFER_DEPTH = 4,
-    parameter int RECORD_DEPTH = 4,
-    parameter int DELAY_WIDTH  = 8
+    parameter int BUFFER_DEPTH  = 4,
+    parameter int RECORD_DEPTH  = 4,
+    parameter int DELAY_WIDTH   = 8,
+    parameter int BUILD_LATENCY = 9
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -27,6 +28,7 @@ module ptg_cancel_builder_chk
     input logic         [      CLORDID_WIDTH-1:0] record_clordid,
     input logic         [         TIME_WIDTH-1:0] record_timestamp,
     input logic                                   take,
+    input logic                                   take_first,
     input logic         [        DELAY_WIDTH-1:0] take_delay,
     input int                                     buffer_count,
     input int                                     record_count,
@@ -63,6 +65,10 @@ module ptg_cancel_builder_chk
 
   records_cover_flight :
   assert property (@(posedge clk) disable iff (!rst_n) record_count + in_flight <= RECORD_DEPTH);
+
+  first_of_pass_due_when_built :
+  assert property (@(posedge clk) disable iff (!rst_n) take && take_first |-> int'(take_delay)
+      == BUILD_LATENCY);
 
   taken_shortly_before_due :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -129,9 +135,10 @@ module ptg_cancel_builder_chk
 endmodule
 
 bind ptg_cancel_builder ptg_cancel_builder_chk #(
-    .BUFFER_DEPTH(BUFFER_DEPTH),
-    .RECORD_DEPTH(RECORD_DEPTH),
-    .DELAY_WIDTH (DELAY_WIDTH)
+    .BUFFER_DEPTH (BUFFER_DEPTH),
+    .RECORD_DEPTH (RECORD_DEPTH),
+    .DELAY_WIDTH  (DELAY_WIDTH),
+    .BUILD_LATENCY(BUILD_LATENCY)
 ) u_ptg_cancel_builder_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -155,6 +162,7 @@ bind ptg_cancel_builder ptg_cancel_builder_chk #(
     .record_clordid  (record.clordid),
     .record_timestamp(record.timestamp),
     .take            (take),
+    .take_first      (visit.pass_start || first_pending),
     .take_delay      (take_delay),
     .buffer_count    (int'(buffer_count)),
     .record_count    (int'(record_count)),

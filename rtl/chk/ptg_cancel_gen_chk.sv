@@ -12,6 +12,7 @@ module ptg_cancel_gen_chk
     input logic                                     idle,
     input logic                                     walking,
     input logic                                     scanning,
+    input logic         [        SESSION_WIDTH-1:0] walk_session,
     input logic                                     read,
     input logic                                     read_head,
     input logic         [     ACCOUNT_ID_WIDTH-1:0] read_index,
@@ -50,6 +51,19 @@ module ptg_cancel_gen_chk
       && read_head && $stable(
       read_index
   ));
+
+  // a global walk takes the sessions in ascending order
+  logic [SESSION_WIDTH-1:0] previous_session;
+  logic                     previous_walking;
+
+  always_ff @(posedge clk) begin
+    previous_session <= walk_session;
+    previous_walking <= walking;
+  end
+
+  sessions_ascend :
+  assert property (@(posedge clk) disable iff (!rst_n) walking && previous_walking
+      && walk_session != previous_session |-> walk_session > previous_session);
 
   answer_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) answer && walking |-> waiting);
@@ -96,6 +110,7 @@ bind ptg_cancel_gen ptg_cancel_gen_chk #(
     .idle        (pass_state == PASS_IDLE),
     .walking     (pass_state == PASS_WALK),
     .scanning    (pass_state == PASS_SCAN),
+    .walk_session(walk_session),
     .read        (list.read),
     .read_head   (list.read_head),
     .read_index  (list.read_index),

@@ -23,6 +23,10 @@ interface ptg_walk_list_if;
   // a list parity error has been found since reset
   logic                                untrusted;
 
+  // Session lists that hold an order, from the heads of this cycle. A head with bad parity is
+  // shown as occupied, so that the walker still reads it and finds the error.
+  logic         [    NUM_SESSIONS-1:0] session_occupied;
+
   modport lists(
       input read,
       input read_head,
@@ -37,7 +41,8 @@ interface ptg_walk_list_if;
       output remove_session,
       output remove_account,
       output remove_links,
-      output untrusted
+      output untrusted,
+      output session_occupied
   );
   modport walker(
       output read,
@@ -53,6 +58,7 @@ interface ptg_walk_list_if;
       input remove_session,
       input remove_account,
       input remove_links,
-      input untrusted
+      input untrusted,
+      input session_occupied
   );
 endinterface

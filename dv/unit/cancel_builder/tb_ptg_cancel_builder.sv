@@ -3,6 +3,8 @@ module tb_ptg_cancel_builder;
 
   localparam int unsigned DefaultSeed = 32'd40_961;
   localparam int FailPrintLimit = 20;
+  // a cancel taken in cycle t is on the builder output from t + BuildLatency
+  localparam int BuildLatency = CANCEL_LAYOUT_LATENCY + 6;
   localparam int ResetCycles = 5;
   localparam int CycleLimit = 2_000_000;
   localparam int DrainLimit = 5_000;
@@ -129,7 +131,8 @@ module tb_ptg_cancel_builder;
   order_entry_t walker_order;
   bit pass_start_now;
   int pass_id;
-  int pass_start_cycle;
+  // cycle in which the first order of the pass was taken
+  int first_take_cycle;
   int pass_index;
   int pass_orders;
 
@@ -486,17 +489,17 @@ module tb_ptg_cancel_builder;
 
     if (visit.pass_start) begin
       pass_id++;
-      pass_start_cycle = cycle;
       pass_index = 0;
       passes++;
       if (visit.valid) passes_with_order++;
     end
     if (visit.valid && !visit.ready) visit_held++;
     if (visit.valid && visit.ready) begin
-      item.order = visit.order;
+      item.order   = visit.order;
       item.pass_id = pass_id;
-      item.index = pass_index;
-      item.due_at = pass_start_cycle + CANCEL_INTERVAL * pass_index;
+      item.index   = pass_index;
+      if (pass_index == 0) first_take_cycle = cycle;
+      item.due_at = first_take_cycle + BuildLatency + CANCEL_INTERVAL * pass_index;
       item.timestamp = time_ns;
       taken.push_back(item);
       pass_index++;
@@ -817,7 +820,7 @@ module tb_ptg_cancel_builder;
     reset_left = 4;
     rst_n_previous = 1'b0;
     pass_id = 0;
-    pass_start_cycle = 0;
+    first_take_cycle = 0;
     pass_index = 0;
     max_lateness = 0;
     measured_cancels = 0;

@@ -3,6 +3,8 @@ module tb_ptg_cancel_path;
 
   localparam int unsigned DefaultSeed = 32'd52_711;
   localparam int FailPrintLimit = 20;
+  // a cancel taken in cycle t is on the builder output from t + BuildLatency
+  localparam int BuildLatency = CANCEL_LAYOUT_LATENCY + 6;
   localparam int CycleLimit = 400_000;
   localparam int DrainLimit = 4_000;
   // With the egress and the audit always ready, no cancel of a lone pass leaves later than this
@@ -154,7 +156,8 @@ module tb_ptg_cancel_path;
   int passes_started;
   int pass_orders;
   int pass_id;
-  int pass_start_cycle;
+  // cycle in which the first order of the pass was taken
+  int first_take_cycle;
   int pass_index;
   bit walker_valid;
   order_entry_t walker_order;
@@ -163,6 +166,7 @@ module tb_ptg_cancel_path;
   int measured;
   int max_lateness;
   int first_departure;
+  int first_lateness;
   int last_departure;
   int wait_start;
   int unsigned cancels_out;
@@ -256,13 +260,13 @@ module tb_ptg_cancel_path;
 
     if (visit.pass_start) begin
       pass_id++;
-      pass_start_cycle = cycle;
       pass_index = 0;
     end
     if (visit.valid && visit.ready) begin
       item.pass_id = pass_id;
       item.index   = pass_index;
-      item.due_at  = pass_start_cycle + CANCEL_INTERVAL * pass_index;
+      if (pass_index == 0) first_take_cycle = cycle;
+      item.due_at  = first_take_cycle + BuildLatency + CANCEL_INTERVAL * pass_index;
       item.session = visit.order.session;
       item.clordid = visit.order.clordid;
       item.length  = 0;
@@ -309,7 +313,20 @@ module tb_ptg_cancel_path;
             if (phases[phase_index].measure) begin
               lateness = cycle - item.due_at;
               if (lateness > max_lateness) max_lateness = lateness;
-              if (measured == 0) first_departure = cycle;
+              if (measured == 0) begin
+                first_departure = cycle;
+                first_lateness  = lateness;
+              end
+              // a lone pass on an idle egress leaves exactly on its due clock
+              if (phases[phase_index].passes == 1 && lateness != first_lateness) begin
+                fail($sformatf(
+                     "cancel %0d of pass %0d left %0d cycles after it was due, the first %0d",
+                     item.index,
+                     item.pass_id,
+                     lateness,
+                     first_lateness
+                     ));
+              end
               last_departure = cycle;
               measured++;
               if (lateness > phases[phase_index].lateness_limit) begin

@@ -9,6 +9,9 @@ module tb_ptg_cancel_gen;
   localparam int StoreLatency = 4;
   localparam int FailPrintLimit = 20;
   localparam int VisitIntervalLimit = CANCEL_INTERVAL;
+  localparam int SparseSessions = 4;
+  localparam int SparseOrders = 48;
+  localparam int SparseSpacing = 20;
   localparam int PassDelay = KILL_PASS_DELAY;
   localparam int DrainLimit = 400_000;
   localparam int None = -1;
@@ -170,7 +173,13 @@ module tb_ptg_cancel_gen;
     endcase
   endfunction
 
+  // sessions that hold every order while the sparse book is kept
+  int sparse_sessions[$];
+  bit sparse_member[NUM_SESSIONS];
+
   function automatic int pick_session();
+    if (sparse_sessions.size() != 0)
+      return sparse_sessions[$urandom_range(sparse_sessions.size()-1)];
     if ($urandom_range(99) < 3) return $urandom_range(NUM_SESSIONS - 1);
     return $urandom_range(session_count - 1);
   endfunction
@@ -320,6 +329,13 @@ module tb_ptg_cancel_gen;
     return None;
   endfunction
 
+  function automatic int outside_slot();
+    foreach (live_slots[index]) begin
+      if (!sparse_member[order_session[slot_order[live_slots[index]]]]) return live_slots[index];
+    end
+    return None;
+  endfunction
+
   // one commit per cycle at most, two cycles apart
   task automatic drive_operation();
     bit want;
@@ -344,6 +360,7 @@ module tb_ptg_cancel_gen;
         cursor_deletes++;
       end
     end
+    if (slot == None && sparse_sessions.size() != 0) slot = outside_slot();
     if (slot == None && live_slots.size() != 0
         && (live_slots.size() >= live_target || $urandom_range(
             99
@@ -527,6 +544,9 @@ module tb_ptg_cancel_gen;
   bit measure;
   int measured_cycles;
   int measured_visits;
+  int first_visit_cycle;
+  int last_visit_cycle;
+  int longest_gap;
 
   task automatic start_pass();
     int served;
@@ -536,6 +556,7 @@ module tb_ptg_cancel_gen;
     pass_id = int'(walk_kill.pass_id);
     pass_start_cycle = cycle;
     pass_visits = 0;
+    longest_gap = 0;
     passes++;
     if (u_lists.untrusted) scan_passes++;
 
@@ -720,6 +741,11 @@ module tb_ptg_cancel_gen;
         start_pass();
       end
       if (pass_running && walk_list.read && walk_list.ready && !walk_list.read_head) begin
+        if (pass_visits != 0 && cycle - last_visit_cycle > longest_gap) begin
+          longest_gap = cycle - last_visit_cycle;
+        end
+        if (pass_visits == 0) first_visit_cycle = cycle;
+        last_visit_cycle = cycle;
         pass_visits++;
       end
       if (cancel.valid && cancel.ready) begin
@@ -898,6 +924,41 @@ module tb_ptg_cancel_gen;
     if (measured_visits < 1000) fail("too few visits measured");
     else if (measured_cycles > VisitIntervalLimit * measured_visits) begin
       fail($sformatf("visit interval above %0d cycles", VisitIntervalLimit));
+    end
+
+    // Global pass over a book whose orders sit in a few sessions far apart. The walker must skip
+    // the empty session lists between them to keep up one visit per cancel interval.
+    begin
+      int saved_target;
+      int start;
+      int span;
+      saved_target = live_target;
+      for (int band = 0; band < SparseSessions; band++) begin
+        int session;
+        session = band * SparseSpacing + $urandom_range(1, 3);
+        sparse_sessions.push_back(session);
+        sparse_member[session] = 1'b1;
+      end
+      live_target = SparseOrders;
+      start = cycle;
+      while ((outside_slot() != None || live_slots.size() > SparseOrders)
+             && cycle - start < 40 * NUM_ORDERS) begin
+        @(negedge clk);
+      end
+      if (outside_slot() != None) fail("orders left outside the sparse sessions");
+      $display("cycle %0d: %0d live orders in sessions %p", cycle, live_slots.size(),
+               sparse_sessions);
+      kill_and_wait(int'(KILL_GLOBAL), 0);
+      span = last_visit_cycle - first_visit_cycle;
+      $display("cycle %0d: sparse global pass, %0d visits in %0d cycles, longest gap %0d cycles",
+               cycle, pass_visits, span, longest_gap);
+      if (pass_visits < SparseOrders / 2) fail("too few visits in the sparse pass");
+      else if (span > VisitIntervalLimit * (pass_visits - 1)) begin
+        fail($sformatf("sparse visit interval above %0d cycles", VisitIntervalLimit));
+      end
+      sparse_sessions.delete();
+      foreach (sparse_member[session]) sparse_member[session] = 1'b0;
+      live_target = saved_target;
     end
 
     // random kills, aimed deletes, builder stalls and egress stalls
