@@ -181,7 +181,8 @@ Flow control
 * the egress FIFO was empty at the end of the previous cycle, so no released beat was waiting
   beyond its 32-cycle time,
 * the notice FIFO and the audit FIFO can each take one record for every message already inside the
-  pipeline plus one more.
+  pipeline plus one more,
+* no audit record of a generated cancel was waiting for room in the previous cycle.
 
 Messages shorter than 48 bytes are therefore followed by a low ``s_order_tready`` until c6, and at
 48 bytes and above the ingress runs at the full beat rate. The FIFO rule returns the egress to the
@@ -849,8 +850,9 @@ Exposure is released only by the exchange's cancel confirm.
 
 A cancel is built only when its audit record can be written beyond the records that the audit FIFO
 keeps for the order-side messages in the pipeline, so a stalled audit stream holds the pass and
-never costs a verdict record. Released messages share the egress and the audit stream with the
-cancels of a pass. With 48-byte orders back to back on the other sessions, cancels of 3 beats leave
+never costs a verdict record, and a waiting cancel record holds new messages back (see Flow
+control), so the cancels of a pass keep their rate and released messages share the egress and the
+audit stream with them. With 48-byte orders back to back on the other sessions, cancels of 3 beats leave
 5 beats in 8 to released messages and their audit records need 5 of every 8 audit beats, so the
 ingress slows to about one message in 13 cycles while the pass runs. A cancel image of 57 bytes or
 more takes every message boundary, and released messages then wait until the pass ends.

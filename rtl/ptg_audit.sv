@@ -189,11 +189,14 @@ module ptg_audit
       end
     end
 
+    // A waiting cancel record holds new messages back, so that a pass keeps its cancel rate and
+    // the ingress takes what the audit stream has left.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         credit.audit_ok <= 1'b1;
       end else begin
-        credit.audit_ok <= RECORD_SLOTS - record_count > in_flight;
+        credit.audit_ok <= RECORD_SLOTS - record_count > in_flight
+            && !(cancel_record.valid && !cancel_record.ready);
       end
     end
 

@@ -220,6 +220,9 @@ module ptg_kill
   );
   assign host.changed = changed_q;
 
+  // scopes released for service, read by the pass selector and its checker
+  logic [NUM_SESSIONS+NUM_ACCOUNTS:0] ready_scopes;
+
   // mass-cancel passes
   if (MASS_CANCEL_EN) begin : g_pass
     localparam int GroupWidth = NUM_ACCOUNTS < 64 ? NUM_ACCOUNTS : 64;
@@ -322,16 +325,18 @@ module ptg_kill
         && !done_lead[CountWidth-1];
     assign seal = open_any && (!sealed_any || release_bank);
 
+    assign ready_bank = scope_bits_t'(ready_scopes);
+
     // A pass taken in the cycle its scope is released serves the released request as well.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        open_bank  <= '0;
-        ready_bank <= '0;
-        open_any   <= 1'b0;
+        open_bank    <= '0;
+        ready_scopes <= '0;
+        open_any     <= 1'b0;
       end else begin
-        open_bank  <= (seal ? NoScopes : open_bank) | request;
-        open_any   <= (open_any && !seal) || request_valid;
-        ready_bank <= (ready_bank | (release_bank ? sealed_bank : NoScopes)) & ~taken;
+        open_bank    <= (seal ? NoScopes : open_bank) | request;
+        open_any     <= (open_any && !seal) || request_valid;
+        ready_scopes <= (ready_bank | (release_bank ? sealed_bank : NoScopes)) & ~taken;
       end
     end
 
@@ -489,6 +494,13 @@ module ptg_kill
           SELECT_SETTLE: select_state <= SELECT_IDLE;
           default: select_state <= SELECT_IDLE;
         endcase
+
+        // A release can bring a scope that outranks the one being chosen or offered, so the
+        // search starts again once the group flags hold the release. Only a release adds scopes,
+        // so the offer is always the first scope of the ready bank.
+        if (release_bank) begin
+          select_state <= SELECT_SETTLE;
+        end
       end
     end
 
@@ -560,6 +572,7 @@ module ptg_kill
     assign pass_status.pass_done    = walk.pass_done;
     assign pass_status.cancel_built = walk.cancel_built;
   end else begin : g_no_pass
+    assign ready_scopes = '0;
     assign walk.pass_valid = 1'b0;
     assign walk.pass_scope = KILL_GLOBAL;
     assign walk.pass_id = '0;

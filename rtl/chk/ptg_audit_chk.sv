@@ -108,6 +108,8 @@ module ptg_audit_chk
         DEPTH - records
     ) > $past(
         in_flight
+    ) && !$past(
+        cancel_valid && !cancel_ready
     )));
   end else begin : g_no_audit
     stream_idle :

@@ -1531,7 +1531,8 @@ module tb_ptg_egress;
 
     // record occupancy and messages between frame.start and verdict
     expected_notice_ok = RecordDepth - notice_records > in_flight;
-    expected_audit_ok  = !AUDIT_ENABLE || RecordDepth - audit_records > in_flight;
+    expected_audit_ok  = !AUDIT_ENABLE || (RecordDepth - audit_records > in_flight
+        && !(cancel_record.valid && !cancel_record.ready));
     check_cancel_record(verdict_due);
     notice_records += int'(reject_due) - int'(notice_done);
     audit_records += int'(verdict_due && AUDIT_ENABLE) - int'(audit_done);
