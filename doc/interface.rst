@@ -182,7 +182,9 @@ Flow control
   beyond its 32-cycle time,
 * the notice FIFO and the audit FIFO can each take one record for every message already inside the
   pipeline plus one more,
-* no audit record of a generated cancel was waiting for room in the previous cycle.
+* while generated cancels flow (an audit record of a cancel was written in the last 64 cycles or
+  is waiting), the audit FIFO can also take four more records, and no cancel record was waiting for
+  room in the previous cycle.
 
 Messages shorter than 48 bytes are therefore followed by a low ``s_order_tready`` until c6, and at
 48 bytes and above the ingress runs at the full beat rate. The FIFO rule returns the egress to the

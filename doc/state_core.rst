@@ -253,7 +253,9 @@ A ``KILL_CONTROL`` write with ``MASS_CANCEL`` sets the scope's pending-pass bit 
 bits are grouped and released for service once the start rule holds for the writes that set them:
 w + 36 has passed and the count of messages finished at the egress (``ptg_drain_if``) has reached
 the count of messages started by w + 3. A pipelined find-first over 64 groups of 64 account bits
-offers one scope at a time to the walker, global first, then sessions, then accounts.
+offers one scope at a time to the walker, global first, then sessions, then accounts, and starts
+its search again whenever a group of requests is released, so the walker always takes the
+highest-ranked ready scope.
 
 ``ptg_cancel_gen`` walks the scope's list through a read port of ``ptg_scope_lists`` (a global pass
 moves from the end of one session list straight to the next occupied one, from a vector of the
@@ -274,5 +276,8 @@ the order, and cancel k is due eight cycles apart from there. ``ptg_egress`` sen
 ahead of released beats, which then wait in the egress FIFO. The FIFO is empty whenever a message
 starts, so it never holds more than the beats of the hold line and one message. The builder takes
 an order only when it has room for the cancel and its audit record, so a stalled egress or audit
-stream holds the walker and nothing is dropped.
+stream holds the walker and nothing is dropped. The audit stream carries five beats per record, so
+at the full ingress rate order records alone take five beats in six. While cancels flow, the audit
+unit's ingress credit keeps room for four cancel records (until 64 cycles after the last one), so a
+pass keeps one cancel every 8 cycles and the ingress slows to what the audit stream has left.
 

@@ -23,7 +23,14 @@ module ptg_audit
     output logic                  m_tlast
 );
 
-  localparam int RECORD_DEPTH = 8;
+  localparam int RECORD_DEPTH = 16;
+
+  // While cancels flow, new messages leave room for this many cancel records, so that a pass keeps
+  // one cancel every 8 cycles and the ingress takes what the audit stream has left. The room is
+  // kept until CANCEL_HOLD cycles after the last cancel record.
+  localparam int CANCEL_RESERVE = 4;
+  localparam int CANCEL_HOLD = 64;
+  localparam int HOLD_WIDTH = $clog2(CANCEL_HOLD + 1);
   localparam int COUNT_WIDTH = $clog2(RECORD_DEPTH) + 1;
   localparam logic [COUNT_WIDTH-1:0] RECORD_SLOTS = COUNT_WIDTH'(unsigned'(RECORD_DEPTH));
   localparam int BEAT_WIDTH = $clog2(AUDIT_BEATS);
@@ -189,13 +196,29 @@ module ptg_audit
       end
     end
 
-    // A waiting cancel record holds new messages back, so that a pass keeps its cancel rate and
-    // the ingress takes what the audit stream has left.
+    // room kept for cancel records
+    logic [ HOLD_WIDTH-1:0] cancel_recent;
+    logic [COUNT_WIDTH-1:0] cancel_room;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        cancel_recent <= '0;
+      end else if (cancel_push) begin
+        cancel_recent <= HOLD_WIDTH'(unsigned'(CANCEL_HOLD));
+      end else if (cancel_recent != '0) begin
+        cancel_recent <= cancel_recent - 1'b1;
+      end
+    end
+
+    assign cancel_room = cancel_recent != '0 || cancel_record.valid
+        ? COUNT_WIDTH'(unsigned'(CANCEL_RESERVE)) : '0;
+
+    // a waiting cancel record also holds new messages back
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         credit.audit_ok <= 1'b1;
       end else begin
-        credit.audit_ok <= RECORD_SLOTS - record_count > in_flight
+        credit.audit_ok <= RECORD_SLOTS - record_count > in_flight + cancel_room
             && !(cancel_record.valid && !cancel_record.ready);
       end
     end

@@ -241,6 +241,7 @@ module ptg_gate
       .report_frame   (report_frame),
       .exposure_table (exposure_table),
       .position_table (position_table),
+      .throttle_table (throttle_table),
       .verdict        (verdict),
       .book_result    (book_result),
       .exposure_result(exposure_result),

@@ -10,6 +10,7 @@ module ptg_sequencer
     ptg_frame_if.sink          report_frame,
     ptg_table_if.monitor       exposure_table,
     ptg_table_if.monitor       position_table,
+    ptg_table_if.monitor       throttle_table,
     ptg_verdict_if.sink        verdict,
     ptg_result_if.merge        book_result,
     ptg_result_if.merge        exposure_result,
@@ -70,25 +71,41 @@ module ptg_sequencer
   assign report_push = report_pipe[ReportPipeDepth-1];
 
   // host writes to the state tables: push in the cycle the request rises
-  logic exposure_pending;
-  logic position_pending;
-  logic exposure_push;
-  logic position_push;
-  logic host_push;
+  logic   exposure_pending;
+  logic   position_pending;
+  logic   throttle_pending;
+  logic   exposure_push;
+  logic   position_push;
+  logic   throttle_push;
+  logic   host_push;
+  table_e host_table;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       exposure_pending <= 1'b0;
       position_pending <= 1'b0;
+      throttle_pending <= 1'b0;
     end else begin
       exposure_pending <= exposure_table.request && !exposure_table.ack;
       position_pending <= position_table.request && !position_table.ack;
+      throttle_pending <= throttle_table.request && !throttle_table.ack;
     end
   end
 
   assign exposure_push = exposure_table.request && exposure_table.write && !exposure_pending;
   assign position_push = position_table.request && position_table.write && !position_pending;
-  assign host_push = exposure_push || position_push;
+  assign throttle_push = throttle_table.request && throttle_table.write && !throttle_pending;
+  assign host_push = exposure_push || position_push || throttle_push;
+
+  always_comb begin
+    if (exposure_push) begin
+      host_table = TABLE_ACCOUNT_EXPOSURE;
+    end else if (position_push) begin
+      host_table = TABLE_POSITION;
+    end else begin
+      host_table = throttle_table.table_id;
+    end
+  end
 
   // waiting reports and host writes in ready order, a report first on a tie
   waiting_t [QueueDepth-1:0] queue;
@@ -99,7 +116,7 @@ module ptg_sequencer
   waiting_t report_entry;
 
   assign host_entry.host = 1'b1;
-  assign host_entry.host_table = exposure_push ? TABLE_ACCOUNT_EXPOSURE : TABLE_POSITION;
+  assign host_entry.host_table = host_table;
   assign report_entry.host = 1'b0;
   assign report_entry.host_table = TABLE_ACCOUNT_EXPOSURE;
 

@@ -130,8 +130,7 @@ module ptg_table_access
   logic command_read_only;
 
   assign command_read_only = command_table == ID_ORDER_STORE || command_table == ID_BOOK_INDEX
-      || command_table == ID_SCOPE_LIST || command_table == ID_ACCOUNT_THROTTLE
-      || command_table == ID_SESSION_THROTTLE;
+      || command_table == ID_SCOPE_LIST;
 
   owner_e command_owner;
 
@@ -184,7 +183,7 @@ module ptg_table_access
   // staging writes cannot change an access that is waiting for the shadow hold or the owner
   entry_bits_t command_entry;
 
-  assign command_entry = entry_from_staging(command_table, staging);
+  assign command_entry = entry_from_staging(command_table, staging, RATIO_EN);
 
   always_ff @(posedge clk) begin
     if (command_valid) begin
@@ -289,12 +288,12 @@ module ptg_table_access
   assign lists_table.write_data    = '0;
 
   assign throttle_table.request    = request_q && access_owner == OWNER_THROTTLE;
-  assign throttle_table.write      = 1'b0;
-  assign throttle_table.inject     = 1'b0;
+  assign throttle_table.write      = access_write;
+  assign throttle_table.inject     = request_inject;
   assign throttle_table.bank       = 1'b0;
   assign throttle_table.table_id   = table_e'(access_table);
   assign throttle_table.index      = access_index;
-  assign throttle_table.write_data = '0;
+  assign throttle_table.write_data = STAGING_WIDTH'(write_entry);
 
   // answer of the owner in use
   always_comb begin

@@ -152,10 +152,26 @@ package ptg_table_layout_pkg;
     return entry;
   endfunction
 
+  // the ratio fields are cleared for a gate built without the ratio window
+  function automatic account_throttle_t account_throttle_from_staging(input staging_t window,
+                                                                      input logic ratio_en);
+    account_throttle_t entry;
+    entry.gcra_tat      = window[63:0];
+    entry.ratio_window  = ratio_en ? window[127:64] : '0;
+    entry.ratio_credits = ratio_en ? window[159:128] : '0;
+    entry.ratio_valid   = ratio_en && window[160];
+    return entry;
+  endfunction
+
+  function automatic logic [SESSION_THROTTLE_WIDTH-1:0] session_throttle_from_staging(
+      input staging_t window);
+    return window[SESSION_THROTTLE_WIDTH-1:0];
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic entry_bits_t entry_from_staging(input logic [4:0] table_id,
-                                                     input staging_t window);
+                                                     input staging_t window, input logic ratio_en);
     case (table_id)
       ID_ORDER_TEMPLATE, ID_REPORT_TEMPLATE:
       return TABLE_ENTRY_WIDTH'(template_from_staging(window));
@@ -166,6 +182,9 @@ package ptg_table_layout_pkg;
       ID_REFERENCE_PRICE: return TABLE_ENTRY_WIDTH'(reference_from_staging(window));
       ID_ACCOUNT_EXPOSURE: return TABLE_ENTRY_WIDTH'(exposure_from_staging(window));
       ID_POSITION: return TABLE_ENTRY_WIDTH'(position_from_staging(window));
+      ID_ACCOUNT_THROTTLE:
+      return TABLE_ENTRY_WIDTH'(account_throttle_from_staging(window, ratio_en));
+      ID_SESSION_THROTTLE: return TABLE_ENTRY_WIDTH'(session_throttle_from_staging(window));
       default: return '0;
     endcase
   endfunction

@@ -154,6 +154,7 @@ module ptg_throttle
   logic                     session_write_now;
   logic [SESSION_WIDTH-1:0] session_candidate_index;
   logic [   TIME_WIDTH-1:0] session_candidate_tat;
+  logic                     session_candidate_bad;
   logic                     session_candidate_write;
   logic [   TIME_WIDTH-1:0] slot_session_tat        [           2];
   logic                     slot_session_bad        [           2];
@@ -168,7 +169,7 @@ module ptg_throttle
       session_parity <= '0;
     end else if (session_write_now) begin
       session_tat[session_candidate_index] <= session_candidate_tat;
-      session_parity[session_candidate_index] <= ^session_candidate_tat;
+      session_parity[session_candidate_index] <= ^{session_candidate_bad, session_candidate_tat};
     end
   end
 
@@ -177,7 +178,7 @@ module ptg_throttle
       if (order_push && order_tail == 1'(unsigned'(slot))) begin
         if (session_write_now && session_candidate_index == order_record.session) begin
           slot_session_tat[slot] <= session_candidate_tat;
-          slot_session_bad[slot] <= 1'b0;
+          slot_session_bad[slot] <= session_candidate_bad;
         end else begin
           slot_session_tat[slot] <= session_tat[order_record.session];
           slot_session_bad[slot] <= ^{session_parity[order_record.session],
@@ -185,7 +186,7 @@ module ptg_throttle
         end
       end else if (session_write_now && session_candidate_index == order_session[slot]) begin
         slot_session_tat[slot] <= session_candidate_tat;
-        slot_session_bad[slot] <= 1'b0;
+        slot_session_bad[slot] <= session_candidate_bad;
       end
     end
   end
@@ -288,17 +289,18 @@ module ptg_throttle
   logic [AccountIndexWidth-1:0]                 c1_address;
   logic                                         c1_write;
   logic [       EntryWidth-1:0]                 c1_data;
+  logic                                         c1_bad;
 
   ptg_table_if account_table ();
 
-  assign account_table.request = table_access.request && !table_access.write
+  assign account_table.request = table_access.request
       && table_access.table_id == TABLE_ACCOUNT_THROTTLE;
-  assign account_table.write = 1'b0;
-  assign account_table.inject = 1'b0;
+  assign account_table.write = table_access.write;
+  assign account_table.inject = table_access.inject;
   assign account_table.bank = 1'b0;
   assign account_table.table_id = TABLE_ACCOUNT_THROTTLE;
   assign account_table.index = table_access.index;
-  assign account_table.write_data = '0;
+  assign account_table.write_data = table_access.write_data;
 
   ptg_exposure_store #(
       .TABLE_ID     (TABLE_ACCOUNT_THROTTLE),
@@ -341,19 +343,29 @@ module ptg_throttle
       .c1_write       (c1_write),
       .c1_way         (1'b0),
       .c1_data        (c1_data),
-      .c1_bad         (1'b0),
+      .c1_bad         (c1_bad),
       .c1_tag_kept    (1'b1)
   );
 
-  // C0: held or forwarded entries and the precomputed operands, muxes only after the apply. Only
-  // orders write session TATs, and they are six cycles apart, so a session write has always
-  // reached the slot before the next order's C0.
+  // C0: held or forwarded entries and the precomputed operands, muxes only after the apply. A
+  // host write of table 11 may commit two cycles before an order, so the session TAT is forwarded
+  // from the candidate that is applied in the order's C0.
   logic                                  c0_framing;
+  logic                                  c0_session_match;
+  logic                                  c0_host_account;
+  logic                                  c0_host_session;
   logic                                  c1_valid;
   source_e                               c1_source;
   logic                                  c1_session_used;
   logic                                  c1_account_used;
   logic                                  c1_report;
+  logic                                  c1_host_account;
+  logic                                  c1_host_session;
+  logic                                  c1_host_bad;
+  // without RATIO_EN only the TAT of a host write is stored
+  /* verilator lint_off UNUSEDSIGNAL */
+  account_throttle_t                     c1_host_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic              [SESSION_WIDTH-1:0] c1_session;
   logic              [   TIME_WIDTH-1:0] c1_now;
   logic              [   TIME_WIDTH-1:0] c1_session_tat;
@@ -366,6 +378,12 @@ module ptg_throttle
   ratio_t                                c1_ratio;
 
   assign c0_framing = check.fail[int'(REASON_FRAMING)];
+  assign c0_session_match = session_candidate_write
+      && session_candidate_index == order_session[order_head];
+  assign c0_host_account = commit.source == SOURCE_HOST
+      && commit.host_table == TABLE_ACCOUNT_THROTTLE;
+  assign c0_host_session = commit.source == SOURCE_HOST
+      && commit.host_table == TABLE_SESSION_THROTTLE;
 
   // without RATIO_EN the table holds the TAT alone, and the ratio fields read as zero
   account_throttle_t c0_entry;
@@ -391,14 +409,25 @@ module ptg_throttle
       c1_session_used <= commit.source == SOURCE_ORDER && order_used[order_head] && !c0_framing;
       c1_account_used <= commit.source == SOURCE_REPORT ? c0_payload[0]
           : commit.source == SOURCE_ORDER && c0_payload[0] && !c0_framing;
-      c1_session <= order_session[order_head];
+      c1_host_account <= c0_host_account;
+      c1_host_session <= c0_host_session;
+      c1_host_bad <= table_access.inject;
+      c1_host_entry <= account_throttle_t'(table_access.write_data[ACCOUNT_THROTTLE_WIDTH-1:0]);
+      c1_session <= commit.source == SOURCE_HOST ? table_access.index[SESSION_WIDTH-1:0]
+          : order_session[order_head];
       c1_now <= order_now[order_head];
-      c1_session_tat <= slot_session_tat[order_head];
-      c1_session_bad <= slot_session_bad[order_head];
+      if (c0_session_match && commit.apply) begin
+        c1_session_tat <= session_candidate_tat;
+        c1_session_bad <= session_candidate_bad;
+      end else begin
+        c1_session_tat <= slot_session_tat[order_head];
+        c1_session_bad <= slot_session_bad[order_head];
+      end
       c1_session_bucket <= order_session_bucket[order_head];
       c1_entry <= c0_entry;
       c1_entry_bad <= c0_merged ? c0_merged_bad[0] : c0_bad[0];
-      c1_address <= c0_address;
+      c1_address <= commit.source == SOURCE_HOST ? table_access.index[AccountIndexWidth-1:0]
+          : c0_address;
       if (commit.source == SOURCE_REPORT) begin
         c1_config_bad <= RATIO_EN && report_config_bad[report_head];
         c1_account_bucket <= ReportBucket;
@@ -421,6 +450,7 @@ module ptg_throttle
   logic                                       account_late;
   logic                                       account_active;
   logic                                       ratio_active;
+  logic                                       window_differs;
   logic                                       window_ahead;
   logic                                       new_window;
   logic                                       credits_zero;
@@ -445,8 +475,11 @@ module ptg_throttle
   assign account_active = c1_account_used && !c1_account_bucket.interval_zero;
 
   assign ratio_active = RATIO_EN && c1_account_used && c1_ratio.enable;
+  // A message starts a new window on any change of window, a fill only on a later one. The report
+  // path uses the magnitude compare and the order path the equality compare.
+  assign window_differs = c1_ratio.window != c1_entry.ratio_window;
   assign window_ahead = c1_ratio.window > c1_entry.ratio_window;
-  assign new_window = !c1_entry.ratio_valid || window_ahead;
+  assign new_window = !c1_entry.ratio_valid || (c1_report ? window_ahead : window_differs);
   assign credits_zero = new_window ? c1_ratio.base == '0 : c1_entry.ratio_credits == '0;
   assign credits_plus_fill = (RATIO_CREDIT_WIDTH + 1)'(c1_entry.ratio_credits)
       + (RATIO_CREDIT_WIDTH + 1)'(c1_ratio.fill_ratio);
@@ -468,28 +501,33 @@ module ptg_throttle
       updated_entry.gcra_tat = account_after;
     end
     if (ratio_active) begin
-      updated_entry.ratio_valid   = 1'b1;
-      updated_entry.ratio_window  = window_ahead ? c1_ratio.window : c1_entry.ratio_window;
+      updated_entry.ratio_valid = 1'b1;
+      updated_entry.ratio_window  = c1_report && !window_ahead ? c1_entry.ratio_window
+          : c1_ratio.window;
       updated_entry.ratio_credits = credits_next;
     end
   end
 
   // a candidate from a bad entry is never written, so that the bad parity stays visible
-  assign c1_write = (account_active || ratio_active) && !c1_entry_bad && !c1_config_bad;
-  assign c1_data  = EntryWidth'(updated_entry);
+  assign c1_write = c1_host_account
+      || ((account_active || ratio_active) && !c1_entry_bad && !c1_config_bad);
+  assign c1_data = c1_host_account ? EntryWidth'(c1_host_entry) : EntryWidth'(updated_entry);
+  assign c1_bad = c1_host_account && c1_host_bad;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       session_candidate_write <= 1'b0;
     end else begin
-      session_candidate_write <= c1_valid && session_active && !c1_session_bad;
+      session_candidate_write <= c1_valid
+          && (c1_host_session || (session_active && !c1_session_bad));
     end
   end
 
   always_ff @(posedge clk) begin
     if (c1_valid) begin
       session_candidate_index <= c1_session;
-      session_candidate_tat   <= session_after;
+      session_candidate_tat   <= c1_host_session ? c1_host_entry.gcra_tat : session_after;
+      session_candidate_bad   <= c1_host_session && c1_host_bad;
     end
   end
 
@@ -532,6 +570,20 @@ module ptg_throttle
       result.invalid <= 1'b0;
       result.unknown <= 1'b0;
       result.account <= '0;
+    end
+  end
+
+  // host writes of table 11, acknowledged once applied
+  logic session_write_apply;
+  logic session_write_ack;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      session_write_apply <= 1'b0;
+      session_write_ack   <= 1'b0;
+    end else begin
+      session_write_apply <= c1_valid && c1_host_session;
+      session_write_ack   <= session_write_apply && commit.apply;
     end
   end
 
@@ -579,7 +631,7 @@ module ptg_throttle
     end
   end
 
-  assign table_access.ack = session_ack || account_table.ack;
+  assign table_access.ack = session_ack || session_write_ack || account_table.ack;
   assign table_access.read_data = session_ack ? STAGING_WIDTH'(session_read_tat)
       : account_table.read_data;
   assign table_access.parity_error = session_ack ? session_read_bad : account_table.parity_error;

@@ -1,8 +1,10 @@
 module ptg_audit_chk
   import ptg_pkg::*;
 #(
-    parameter bit ENABLE = 1'b1,
-    parameter int DEPTH  = 8
+    parameter bit ENABLE  = 1'b1,
+    parameter int DEPTH   = 8,
+    parameter int RESERVE = 4,
+    parameter int HOLD    = 64
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -22,6 +24,7 @@ module ptg_audit_chk
   int   records;
   int   in_flight;
   int   beat;
+  int   recent;
   logic handshake;
   logic cancel_push;
 
@@ -33,7 +36,9 @@ module ptg_audit_chk
       records <= 0;
       in_flight <= 0;
       beat <= 0;
+      recent <= 0;
     end else begin
+      recent <= cancel_push ? HOLD : recent > 0 ? recent - 1 : 0;
       records   <= records + int'(verdict_valid) + int'(ENABLE && cancel_push)
           - int'(handshake && m_tlast);
       in_flight <= in_flight + int'(frame_start) - int'(verdict_valid);
@@ -107,7 +112,7 @@ module ptg_audit_chk
     ) |-> audit_ok == ($past(
         DEPTH - records
     ) > $past(
-        in_flight
+        in_flight + (recent > 0 || cancel_valid ? RESERVE : 0)
     ) && !$past(
         cancel_valid && !cancel_ready
     )));
@@ -125,8 +130,10 @@ module ptg_audit_chk
 endmodule
 
 bind ptg_audit ptg_audit_chk #(
-    .ENABLE(ENABLE),
-    .DEPTH (RECORD_DEPTH)
+    .ENABLE (ENABLE),
+    .DEPTH  (RECORD_DEPTH),
+    .RESERVE(CANCEL_RESERVE),
+    .HOLD   (CANCEL_HOLD)
 ) u_ptg_audit_chk (
     .clk          (clk),
     .rst_n        (rst_n),

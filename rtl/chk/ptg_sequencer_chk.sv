@@ -9,6 +9,8 @@ module ptg_sequencer_chk
     input logic    report_done,
     input logic    exposure_push,
     input logic    position_push,
+    input logic    throttle_push,
+    input table_e  push_table,
     input logic    report_push,
     input logic    host_push,
     input logic    serve,
@@ -16,6 +18,7 @@ module ptg_sequencer_chk
     input int      queue_count,
     input logic    c0,
     input source_e source,
+    input table_e  host_table,
     input logic    apply_valid,
     input logic    verdict_valid,
     input logic    book_valid,
@@ -68,7 +71,16 @@ module ptg_sequencer_chk
 
   // queue
   one_host_push :
-  assert property (@(posedge clk) disable iff (!rst_n) !(exposure_push && position_push));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {exposure_push, position_push, throttle_push}
+  ));
+
+  host_push_table :
+  assert property (@(posedge clk) disable iff (!rst_n) host_push |->
+      (exposure_push && push_table == TABLE_ACCOUNT_EXPOSURE)
+      || (position_push && push_table == TABLE_POSITION)
+      || (throttle_push && (push_table == TABLE_ACCOUNT_THROTTLE
+          || push_table == TABLE_SESSION_THROTTLE)));
 
   queue_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_DEPTH);
@@ -87,14 +99,16 @@ module ptg_sequencer_chk
 
   // ready cycles of the waiting operations, kept here independently of the queue
   typedef struct {
-    logic host;
-    int   ready;
+    logic   host;
+    table_e host_table;
+    int     ready;
   } ready_t;
 
   ready_t ready_queue[$];
   int now;
   logic report_ready_pipe[ReportDelay];
   logic [HOST_COMMIT_AFTER_REQUEST-1:0] host_ready_pipe;
+  table_e host_table_pipe[HOST_COMMIT_AFTER_REQUEST];
 
   // a model of the ready order, so it keeps a queue and uses blocking assignments
   always @(posedge clk) begin
@@ -109,19 +123,28 @@ module ptg_sequencer_chk
       report_ready_pipe[0] <= report_done;
       for (int i = 1; i < ReportDelay; i++) report_ready_pipe[i] <= report_ready_pipe[i-1];
       host_ready_pipe <= {
-        host_ready_pipe[HOST_COMMIT_AFTER_REQUEST-2:0], exposure_push || position_push
+        host_ready_pipe[HOST_COMMIT_AFTER_REQUEST-2:0],
+        exposure_push || position_push || throttle_push
       };
+      host_table_pipe[0] <= push_table;
+      for (int i = 1; i < HOST_COMMIT_AFTER_REQUEST; i++) begin
+        host_table_pipe[i] <= host_table_pipe[i-1];
+      end
       if (report_ready_pipe[ReportDelay-1]) begin
-        ready_queue.push_back('{host: 1'b0, ready: now});
+        ready_queue.push_back('{host: 1'b0, host_table: TABLE_ACCOUNT_EXPOSURE, ready: now});
       end
       if (host_ready_pipe[HOST_COMMIT_AFTER_REQUEST-1]) begin
-        ready_queue.push_back('{host: 1'b1, ready: now});
+        ready_queue.push_back(
+            '{host: 1'b1, host_table: host_table_pipe[HOST_COMMIT_AFTER_REQUEST-1], ready: now});
       end
       if (c0 && source != SOURCE_ORDER) begin
         commit_has_ready_operation : assert (ready_queue.size() != 0);
         if (ready_queue.size() != 0) begin
           entry = ready_queue.pop_front();
           commit_in_ready_order : assert (entry.host == (source == SOURCE_HOST));
+          if (entry.host) begin
+            commit_of_host_table : assert (host_table == entry.host_table);
+          end
           commit_not_before_ready : assert (now >= entry.ready);
         end
       end
@@ -181,6 +204,8 @@ bind ptg_sequencer ptg_sequencer_chk #(
     .report_done    (report_frame.done),
     .exposure_push  (exposure_push),
     .position_push  (position_push),
+    .throttle_push  (throttle_push),
+    .push_table     (host_table),
     .report_push    (report_push),
     .host_push      (host_push),
     .serve          (serve),
@@ -188,6 +213,7 @@ bind ptg_sequencer ptg_sequencer_chk #(
     .queue_count    (int'(queue_count)),
     .c0             (commit.c0),
     .source         (commit.source),
+    .host_table     (commit.host_table),
     .apply_valid    (commit.apply_valid),
     .verdict_valid  (verdict.valid),
     .book_valid     (book_result.valid),

@@ -10,6 +10,7 @@ module ptg_throttle_chk #(
     input logic                                             prefetch_valid,
     input logic                                             c0,
     input ptg_pkg::source_e                                 source,
+    input ptg_pkg::table_e                                  host_table,
     input logic                                             apply_valid,
     input logic                                             apply,
     input logic                                             order_push,
@@ -22,6 +23,8 @@ module ptg_throttle_chk #(
     input logic                                             read_response,
     input logic                                             session_candidate_write,
     input logic                                             session_write_now,
+    input logic                                             session_write_apply,
+    input logic                                             c1_host_session,
     input logic                                             c1_valid,
     input logic                                             c1_session_used,
     input logic                                             c1_account_used,
@@ -144,16 +147,23 @@ module ptg_throttle_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       session_write_now |-> apply_valid && apply && session_candidate_write);
 
-  // the session slots hold every write by C0, because no session write meets an order's C0
-  no_session_write_at_order_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) !(session_write_now && order_pop));
+  // orders are six cycles apart, so only a host write can meet an order's C0 and be forwarded
+  session_write_at_order_commit_is_host :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      session_write_now && order_pop |-> session_write_apply);
 
   session_candidate_after_c1 :
   assert property (@(posedge clk) disable iff (!rst_n) session_candidate_write |-> $past(
       c1_valid
-  ) && $past(
+  ) && ($past(
       c1_session_used
-  ));
+  ) || $past(
+      c1_host_session
+  )));
+
+  host_session_not_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c1_valid && c1_host_session |-> !c1_session_used && !c1_account_used);
 
   reports_use_no_session :
   assert property (@(posedge clk) disable iff (!rst_n) c1_valid && c1_report |-> !c1_session_used);
@@ -198,9 +208,18 @@ module ptg_throttle_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid && result_source == SOURCE_HOST |-> !result_parity_error);
 
-  // host reads only, of tables 10 and 11
-  reads_only :
-  assert property (@(posedge clk) disable iff (!rst_n) request |-> !write);
+  // a host write is acknowledged three cycles after its own commit
+  write_ack_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) ack && write |-> $past(
+      c0 && source == SOURCE_HOST && host_table == table_id, 3
+  ) && $past(
+      apply, 1
+  ));
+
+  write_commit_while_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c0 && source == SOURCE_HOST && (host_table == TABLE_ACCOUNT_THROTTLE
+          || host_table == TABLE_SESSION_THROTTLE) |-> request && write && table_id == host_table);
 
   throttle_tables_only :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -234,6 +253,7 @@ bind ptg_throttle ptg_throttle_chk #(
     .prefetch_valid         (prefetch.valid),
     .c0                     (commit.c0),
     .source                 (commit.source),
+    .host_table             (commit.host_table),
     .apply_valid            (commit.apply_valid),
     .apply                  (commit.apply),
     .order_push             (order_push),
@@ -246,6 +266,8 @@ bind ptg_throttle ptg_throttle_chk #(
     .read_response          (account_read.response),
     .session_candidate_write(session_candidate_write),
     .session_write_now      (session_write_now),
+    .session_write_apply    (session_write_apply),
+    .c1_host_session        (c1_host_session),
     .c1_valid               (c1_valid),
     .c1_session_used        (c1_session_used),
     .c1_account_used        (c1_account_used),
@@ -259,6 +281,6 @@ bind ptg_throttle ptg_throttle_chk #(
     .write                  (table_access.write),
     .table_id               (table_access.table_id),
     .ack                    (table_access.ack),
-    .session_ack            (session_ack),
+    .session_ack            (session_ack || session_write_ack),
     .account_ack            (account_table.ack)
 );

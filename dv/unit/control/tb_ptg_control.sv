@@ -669,7 +669,7 @@ module tb_ptg_control #(
                         (sample.table_id inside {TABLE_INSTRUMENT_CONFIG, TABLE_ACCOUNT_CONFIG,
                                                  TABLE_REFERENCE_PRICE}),
                     $sformatf("owner %0d requested for table %0d", active, sample.table_id));
-              check(!sample.write || active <= 2, $sformatf(
+              check(!sample.write || active <= 2 || active == 5, $sformatf(
                     "write request to the read-only owner %0d", active));
             end
           end
@@ -752,6 +752,18 @@ module tb_ptg_control #(
         mask[0] = 32'hFFFF_0001;
         for (int w = 1; w < 5; w++) mask[w] = '1;
         mask[5] = 32'h0000_FFFF;
+      end
+      10: begin
+        mask[0] = '1;
+        mask[1] = '1;
+        if (RatioEnable) begin
+          for (int w = 2; w < 5; w++) mask[w] = '1;
+          mask[5] = 32'h0000_0001;
+        end
+      end
+      11: begin
+        mask[0] = '1;
+        mask[1] = '1;
       end
       default: ;
     endcase
@@ -856,6 +868,15 @@ module tb_ptg_control #(
     return entry;
   endfunction
 
+  function automatic account_throttle_t expected_account_throttle(input words_t d);
+    account_throttle_t entry;
+    entry.gcra_tat      = {d[1], d[0]};
+    entry.ratio_window  = {d[3], d[2]};
+    entry.ratio_credits = d[4];
+    entry.ratio_valid   = d[5][0];
+    return entry;
+  endfunction
+
   function automatic logic [STAGING_WIDTH-1:0] expected_owner_data(input int table_id,
                                                                    input words_t d);
     case (table_id)
@@ -863,6 +884,8 @@ module tb_ptg_control #(
       5: return STAGING_WIDTH'(expected_account(d));
       7: return STAGING_WIDTH'(expected_exposure(d));
       8: return STAGING_WIDTH'(expected_position(d));
+      10: return STAGING_WIDTH'(expected_account_throttle(d));
+      11: return STAGING_WIDTH'({d[1], d[0]});
       default: return STAGING_WIDTH'(expected_reference(d));
     endcase
   endfunction
@@ -1566,7 +1589,7 @@ module tb_ptg_control #(
     int entries;
     // absent and unknown tables
     int absent[] = '{14, 15, 31};
-    int read_only[] = '{9, 10, 11, 12, 13};
+    int read_only[] = '{9, 12, 13};
     int tables[] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13};
     foreach (absent[i]) begin
       table_command(absent[i], 0, 1'b0, 1'b0, Slverr);
@@ -1634,8 +1657,11 @@ module tb_ptg_control #(
   endtask
 
   task automatic test_owner_tables();
+    int tables[] = '{4, 5, 6, 7, 8, 10, 11};
     for (int pass = 0; pass < 2; pass++) begin
-      for (int table_id = 4; table_id < 9; table_id++) begin
+      foreach (tables[t]) begin
+        int table_id;
+        table_id = tables[t];
         for (int i = 0; i < 12; i++) begin
           int index;
           index = i < 2 ? (i == 0 ? 0 : table_entries(table_id) - 1) :
@@ -1727,6 +1753,7 @@ module tb_ptg_control #(
     logic armed;
     words_t words;
     int first_index;
+    int owner_tables[] = '{4, 5, 6, 7, 8, 10, 11};
 
     write_ok(RegParityLog, 32'd0);
     write_ok(RegIrqStatus, 32'h7);
@@ -1781,9 +1808,11 @@ module tb_ptg_control #(
     read_expect(RegIrqStatus, 32'd0, Okay);
     check(!irq, "irq after events that were not logged");
 
-    // tables of the owners carry inject with the request
-    for (int table_id = 4; table_id < 9; table_id++) begin
+    // tables of the owners carry inject with the request, and a write without it repairs the entry
+    foreach (owner_tables[t]) begin
+      int table_id;
       int index;
+      table_id = owner_tables[t];
       index = $urandom_range(table_entries(table_id) - 1, 0);
       write_ok(RegParityLog, 32'hFFFF_FFFF);
       write_ok(RegParityInject, 32'h100 | 32'(table_id));
@@ -2064,7 +2093,7 @@ module tb_ptg_control #(
     check_counters("after second clear");
   endtask
 
-  // read-only state tables, served from the owners' stores
+  // state tables read from the owners' stores
   task automatic test_state_tables();
     int tables[] = '{9, 10, 11, 12, 13};
     logic first_bad_seen;

@@ -5,6 +5,9 @@ module tb_ptg_egress;
 
   localparam int unsigned DefaultSeed = 32'd61_027;
   localparam int RecordDepth = 8;
+  localparam int AuditDepth = 16;
+  localparam int CancelReserve = 4;
+  localparam int CancelHold = 64;
   localparam int FailPrintLimit = 20;
   localparam int ResetCycles = 6;
   localparam int ResetWaitLimit = 4000;
@@ -281,6 +284,7 @@ module tb_ptg_egress;
   bit expected_egress_ok;
   bit expected_notice_ok;
   bit expected_audit_ok;
+  int cancel_recent;
   int notice_records;
   int audit_records;
   int in_flight;
@@ -512,9 +516,10 @@ module tb_ptg_egress;
         ReadyAlways,
         ReadyAlways
     );
+    // one record per cancel, at most the builder's rate
     phase.cancel_percent = 12;
     phase.overdue_percent = 100;
-    phase.record_percent = 30;
+    phase.record_percent = 12;
     phases.push_back(phase);
 
     phase = make_phase(
@@ -529,7 +534,7 @@ module tb_ptg_egress;
     );
     phase.cancel_percent = 8;
     phase.overdue_percent = 40;
-    phase.record_percent = 20;
+    phase.record_percent = 8;
     phase.reset_after = 1500;
     phases.push_back(phase);
 
@@ -545,7 +550,7 @@ module tb_ptg_egress;
     );
     phase.cancel_percent = 8;
     phase.overdue_percent = 40;
-    phase.record_percent = 25;
+    phase.record_percent = 8;
     phase.drain_after = 1'b1;
     phases.push_back(phase);
 
@@ -1291,7 +1296,7 @@ module tb_ptg_egress;
     cancel_record_t record;
     logic [DATA_WIDTH-1:0] first;
 
-    expect_ready = !AUDIT_ENABLE || (!verdict_due && RecordDepth - audit_records - in_flight >= 2);
+    expect_ready = !AUDIT_ENABLE || (!verdict_due && AuditDepth - audit_records - in_flight >= 2);
     if (cancel_record.ready !== expect_ready) begin
       fail($sformatf(
            "cancel record ready %b, expected %b (%0d records, %0d in flight)",
@@ -1469,6 +1474,7 @@ module tb_ptg_egress;
     expected_audit_ok = 1'b1;
     notice_records = 0;
     audit_records = 0;
+    cancel_recent = 0;
     in_flight = 0;
     for (int stream = 0; stream < StreamCount; stream++) position[stream] = 0;
   endtask
@@ -1531,8 +1537,11 @@ module tb_ptg_egress;
 
     // record occupancy and messages between frame.start and verdict
     expected_notice_ok = RecordDepth - notice_records > in_flight;
-    expected_audit_ok  = !AUDIT_ENABLE || (RecordDepth - audit_records > in_flight
+    expected_audit_ok  = !AUDIT_ENABLE || (AuditDepth - audit_records
+        > in_flight + ((cancel_recent > 0 || cancel_record.valid) ? CancelReserve : 0)
         && !(cancel_record.valid && !cancel_record.ready));
+    if (cancel_record.valid && cancel_record.ready) cancel_recent = CancelHold;
+    else if (cancel_recent > 0) cancel_recent--;
     check_cancel_record(verdict_due);
     notice_records += int'(reject_due) - int'(notice_done);
     audit_records += int'(verdict_due && AUDIT_ENABLE) - int'(audit_done);

@@ -18,6 +18,7 @@ module tb_ptg_sequencer;
   ptg_frame_if report_frame ();
   ptg_table_if exposure_table ();
   ptg_table_if position_table ();
+  ptg_table_if throttle_table ();
   ptg_verdict_if verdict ();
   ptg_result_if book_result ();
   ptg_result_if exposure_result ();
@@ -35,6 +36,7 @@ module tb_ptg_sequencer;
       .report_frame   (report_frame),
       .exposure_table (exposure_table),
       .position_table (position_table),
+      .throttle_table (throttle_table),
       .verdict        (verdict),
       .book_result    (book_result),
       .exposure_result(exposure_result),
@@ -109,6 +111,7 @@ module tb_ptg_sequencer;
   int order_commits;
   int report_commits;
   int host_commits;
+  int host_table_commits[4];
   int longest_wait;
   int ready_ties;
   int unknown_state_bad;
@@ -132,7 +135,7 @@ module tb_ptg_sequencer;
   host_state_e host_state;
   int host_count;
   logic host_write;
-  logic host_position;
+  int host_target;
   int host_requests;
   int host_reads;
   logic host_applied;
@@ -191,6 +194,34 @@ module tb_ptg_sequencer;
     position_table.ack <= 1'b0;
     position_table.read_data <= '0;
     position_table.parity_error <= 1'b0;
+    throttle_table.request <= 1'b0;
+    throttle_table.write <= 1'b0;
+    throttle_table.inject <= 1'b0;
+    throttle_table.bank <= 1'b0;
+    throttle_table.table_id <= TABLE_ACCOUNT_THROTTLE;
+    throttle_table.index <= '0;
+    throttle_table.write_data <= '0;
+    throttle_table.ack <= 1'b0;
+    throttle_table.read_data <= '0;
+    throttle_table.parity_error <= 1'b0;
+  endtask
+
+  // host tables in target order: exposure, position, account throttle, session throttle
+  function automatic table_e target_table(input int target);
+    case (target)
+      0: return TABLE_ACCOUNT_EXPOSURE;
+      1: return TABLE_POSITION;
+      2: return TABLE_ACCOUNT_THROTTLE;
+      default: return TABLE_SESSION_THROTTLE;
+    endcase
+  endfunction
+
+  task automatic host_ack();
+    case (host_target)
+      0: exposure_table.ack <= 1'b1;
+      1: position_table.ack <= 1'b1;
+      default: throttle_table.ack <= 1'b1;
+    endcase
   endtask
 
   function automatic results_t random_results(input source_e source);
@@ -376,9 +407,17 @@ module tb_ptg_sequencer;
         end
         expected_source_at[cycle+2] = int'(expect_source);
         case (expect_source)
-          SOURCE_ORDER: order_commits++;
+          SOURCE_ORDER:  order_commits++;
           SOURCE_REPORT: report_commits++;
-          default: host_commits++;
+          default: begin
+            host_commits++;
+            case (expect_table)
+              TABLE_ACCOUNT_EXPOSURE: host_table_commits[0]++;
+              TABLE_POSITION: host_table_commits[1]++;
+              TABLE_ACCOUNT_THROTTLE: host_table_commits[2]++;
+              default: host_table_commits[3]++;
+            endcase
+          end
         endcase
       end
 
@@ -471,6 +510,7 @@ module tb_ptg_sequencer;
       host_applied = current_valid && source_e'(expected_source_at[cycle]) == SOURCE_HOST;
       exposure_table.ack <= 1'b0;
       position_table.ack <= 1'b0;
+      throttle_table.ack <= 1'b0;
       case (host_state)
         HOST_REQUEST: begin
           if (host_write && host_applied) begin
@@ -478,8 +518,7 @@ module tb_ptg_sequencer;
             host_count = $urandom_range(2, 0);
           end else if (!host_write) begin
             if (host_count == 0) begin
-              if (host_position) position_table.ack <= 1'b1;
-              else exposure_table.ack <= 1'b1;
+              host_ack();
               host_state = HOST_GAP;
               host_count = $urandom_range(host_gap_max, 1);
             end else begin
@@ -489,8 +528,7 @@ module tb_ptg_sequencer;
         end
         HOST_APPLIED: begin
           if (host_count == 0) begin
-            if (host_position) position_table.ack <= 1'b1;
-            else exposure_table.ack <= 1'b1;
+            host_ack();
             host_state = HOST_GAP;
             host_count = $urandom_range(host_gap_max, 1);
           end else begin
@@ -501,25 +539,34 @@ module tb_ptg_sequencer;
           // the request drops in the cycle after the ack
           exposure_table.request <= 1'b0;
           position_table.request <= 1'b0;
+          throttle_table.request <= 1'b0;
           if (host_count == 0 && cycle < stop_cycle) begin
-            host_write = $urandom_range(99, 0) >= host_read_percent;
-            host_position = 1'($urandom);
-            host_state = HOST_REQUEST;
-            host_count = $urandom_range(20, 1);
+            host_write  = $urandom_range(99, 0) >= host_read_percent;
+            host_target = $urandom_range(3, 0);
+            host_state  = HOST_REQUEST;
+            host_count  = $urandom_range(20, 1);
             host_requests++;
             if (!host_write) host_reads++;
-            if (host_position) begin
-              position_table.request <= 1'b1;
-              position_table.write   <= host_write;
-              position_table.index   <= TABLE_INDEX_WIDTH'($urandom);
-            end else begin
-              exposure_table.request <= 1'b1;
-              exposure_table.write   <= host_write;
-              exposure_table.index   <= TABLE_INDEX_WIDTH'($urandom);
-            end
+            case (host_target)
+              0: begin
+                exposure_table.request <= 1'b1;
+                exposure_table.write   <= host_write;
+                exposure_table.index   <= TABLE_INDEX_WIDTH'($urandom);
+              end
+              1: begin
+                position_table.request <= 1'b1;
+                position_table.write   <= host_write;
+                position_table.index   <= TABLE_INDEX_WIDTH'($urandom);
+              end
+              default: begin
+                throttle_table.request  <= 1'b1;
+                throttle_table.write    <= host_write;
+                throttle_table.table_id <= target_table(host_target);
+                throttle_table.index    <= TABLE_INDEX_WIDTH'($urandom);
+              end
+            endcase
             if (host_write) begin
-              host_ready_at[cycle+1+HostLead] = host_position ? TABLE_POSITION
-                  : TABLE_ACCOUNT_EXPOSURE;
+              host_ready_at[cycle+1+HostLead] = target_table(host_target);
             end
           end else if (host_count != 0) begin
             host_count--;
@@ -574,6 +621,11 @@ module tb_ptg_sequencer;
     check(order_commits > 1000, $sformatf("only %0d order commits", order_commits));
     check(report_commits > 1000, $sformatf("only %0d report commits", report_commits));
     check(host_commits > 100, $sformatf("only %0d host commits", host_commits));
+    foreach (host_table_commits[target]) begin
+      check(host_table_commits[target] > 20, $sformatf(
+            "only %0d host commits of table %0d", host_table_commits[target], target_table(target)
+            ));
+    end
     check(pending.size() == 0, "operations left in the reference queue");
     check(resets == 1, "no reset in the traffic");
     check(unknown_state_bad > 10, $sformatf(
@@ -585,6 +637,9 @@ module tb_ptg_sequencer;
              reports_bad);
     $display("sequencer: %0d host commits, %0d host reads, %0d ready ties, longest wait %0d cycles",
              host_commits, host_reads, ready_ties, longest_wait);
+    $display("sequencer: host commits of tables 7, 8, 10, 11: %0d %0d %0d %0d",
+             host_table_commits[0], host_table_commits[1], host_table_commits[2],
+             host_table_commits[3]);
     $display("sequencer: %0d unknown reports with a bad exposure or position entry",
              unknown_state_bad);
     $display("sequencer: %0d passed, %0d failed", passed, failed);

@@ -30,6 +30,12 @@ module tb_ptg_throttle;
     logic                        other_fail;
     logic                        bank;
     logic [TIME_WIDTH-1:0]       now;
+    // host writes of tables 10 and 11
+    logic                        host_write;
+    table_e                      host_table;
+    int                          host_index;
+    account_throttle_t           host_entry;
+    logic                        host_bad;
     // reports
     logic                        fill;
     logic                        found;
@@ -138,6 +144,18 @@ module tb_ptg_throttle;
   int last_account_apply[NUM_ACCOUNTS];
   int host_reads[2];
   int host_latency_max;
+  int host_writes[2];
+  int host_write_injects;
+  int host_write_repairs;
+  int session_forwards;
+  int account_forwards;
+  int window_downs;
+  int shift_downs;
+  int shift_turnovers;
+  int fills_behind;
+  int last_host_write_commit;
+  table_e last_host_write_table;
+  int last_host_write_index;
 
   function automatic logic percent(int chance);
     return $urandom_range(99, 0) < chance;
@@ -228,6 +246,11 @@ module tb_ptg_throttle;
     op.other_fail = 1'b0;
     op.bank = 1'b0;
     op.now = '0;
+    op.host_write = 1'b0;
+    op.host_table = TABLE_ACCOUNT_EXPOSURE;
+    op.host_index = 0;
+    op.host_entry = '0;
+    op.host_bad = 1'b0;
     op.fill = 1'b0;
     op.found = 1'b0;
     op.unknown = 1'b0;
@@ -267,6 +290,29 @@ module tb_ptg_throttle;
 
     if (op.source == SOURCE_HOST) begin
       op.apply = 1'b1;
+      if (op.host_write && op.host_table == TABLE_SESSION_THROTTLE) begin
+        if (model_session_bad[op.host_index] && !op.host_bad) host_write_repairs++;
+        model_session_tat[op.host_index]  = op.host_entry.gcra_tat;
+        model_session_bad[op.host_index]  = op.host_bad;
+        last_session_apply[op.host_index] = cycle;
+      end else if (op.host_write) begin
+        if (model_account_bad[op.host_index] && !op.host_bad) host_write_repairs++;
+        model_account[op.host_index] = op.host_entry;
+        if (!RATIO_EN) begin
+          model_account[op.host_index].ratio_valid   = 1'b0;
+          model_account[op.host_index].ratio_window  = '0;
+          model_account[op.host_index].ratio_credits = '0;
+        end
+        model_account_bad[op.host_index]  = op.host_bad;
+        last_account_apply[op.host_index] = cycle;
+      end
+      if (op.host_write) begin
+        host_writes[op.host_table==TABLE_SESSION_THROTTLE]++;
+        if (op.host_bad) host_write_injects++;
+        last_host_write_commit = cycle;
+        last_host_write_table  = op.host_table;
+        last_host_write_index  = op.host_index;
+      end
       return;
     end
 
@@ -287,6 +333,9 @@ module tb_ptg_throttle;
         new_window = !model_account[account].ratio_valid
             || window > model_account[account].ratio_window;
         if (new_window && model_account[account].ratio_valid) window_rollovers++;
+        if (model_account[account].ratio_valid && window < model_account[account].ratio_window) begin
+          fills_behind++;
+        end
         if (new_window) begin
           credits = 32'(config_entry.base_allowance) + 32'(config_entry.fill_ratio);
         end else begin
@@ -325,7 +374,7 @@ module tb_ptg_throttle;
     end
     window = op.now >> config_entry.window_shift;
     new_window = !model_account[account].ratio_valid
-        || window > model_account[account].ratio_window;
+        || window != model_account[account].ratio_window;
     credits = new_window ? 32'(config_entry.base_allowance) : model_account[account].ratio_credits;
     if (ratio_active && credits == 0) begin
       op.fail[int'(REASON_RATIO)] = 1'b1;
@@ -343,6 +392,16 @@ module tb_ptg_throttle;
     end
     if (uses && model_session_bad[session]) op.parity = 1'b1;
     op.fail[int'(REASON_PARITY)] = op.parity;
+    if (cycle - last_host_write_commit == 2) begin
+      if (uses && last_host_write_table == TABLE_SESSION_THROTTLE
+          && last_host_write_index == session) begin
+        session_forwards++;
+      end
+      if (account_uses && last_host_write_table == TABLE_ACCOUNT_THROTTLE
+          && last_host_write_index == account) begin
+        account_forwards++;
+      end
+    end
 
     if (op.fail[int'(REASON_SESSION_THROTTLE)]) session_fails++;
     if (op.fail[int'(REASON_ACCOUNT_THROTTLE)]) account_fails++;
@@ -379,22 +438,36 @@ module tb_ptg_throttle;
     end
     if (ratio_active) begin
       if (new_window && model_account[account].ratio_valid) window_rollovers++;
-      if (window > model_account[account].ratio_window) begin
-        model_account[account].ratio_window = window;
+      if (model_account[account].ratio_valid && window < model_account[account].ratio_window) begin
+        window_downs++;
+        if (cycle > shift_change_at && cycle < shift_change_at + BurstGap / 4
+            && account == int'(hot_account[0][AccountIndexWidth-1:0])) begin
+          shift_downs++;
+        end
       end
+      if (shift_downs != 0 && account == int'(hot_account[0][AccountIndexWidth-1:0])
+          && model_account[account].ratio_valid && window > model_account[account].ratio_window) begin
+        shift_turnovers++;
+      end
+      model_account[account].ratio_window  = window;
       model_account[account].ratio_credits = credits - 1;
       model_account[account].ratio_valid   = 1'b1;
     end
   endtask
 
   // host reads of tables 10 and 11, any version left by the commits since the request
-  logic                     host_active;
-  logic                     host_release;
-  logic                     host_session_table;
-  int                       host_index;
-  int                       host_rise;
-  logic [STAGING_WIDTH-1:0] host_versions      [$];
-  logic                     host_version_bad   [$];
+  logic                                  host_active;
+  logic                                  host_release;
+  logic                                  host_session_table;
+  int                                    host_index;
+  int                                    host_rise;
+  logic              [STAGING_WIDTH-1:0] host_versions      [$];
+  logic                                  host_version_bad   [$];
+  logic                                  host_write;
+  logic                                  host_write_waiting;
+  int                                    host_write_ack_at;
+  account_throttle_t                     host_write_entry;
+  logic                                  host_write_bad;
 
   task automatic add_host_version();
     if (!host_active) return;
@@ -411,6 +484,25 @@ module tb_ptg_throttle;
     logic matched;
     if (!host_active) begin
       if (throttle_table.ack) fail("host ack without a request");
+      return;
+    end
+    if (host_write) begin
+      if (throttle_table.ack != (!host_write_waiting && cycle == host_write_ack_at)) begin
+        fail($sformatf(
+             "host write of table %0d entry %0d: ack %0b, expected in cycle %0d",
+             host_session_table ? 11 : 10,
+             host_index,
+             throttle_table.ack,
+             host_write_ack_at
+             ));
+      end
+      if (throttle_table.ack || cycle - host_rise > HostAccessLimit) begin
+        if (!throttle_table.ack) fail("host write did not complete within 50 cycles");
+        host_active   = 1'b0;
+        host_release  = 1'b1;
+        // the next access mostly reads the entry back
+        host_readback = percent(70);
+      end
       return;
     end
     if (!throttle_table.ack) begin
@@ -444,6 +536,8 @@ module tb_ptg_throttle;
     host_active  = 1'b0;
     host_release = 1'b1;
   endtask
+
+  logic host_readback;
 
   // RAM and flop pokes on entries that no operation in flight has read
   function automatic logic account_quiet(int account, int at);
@@ -493,6 +587,9 @@ module tb_ptg_throttle;
     int account;
     int session;
     account_throttle_t entry;
+    // a host write in flight would overwrite the poke after the model has taken it
+    if ((host_active && host_write) || at - last_host_write_commit < 8) return;
+    if (near_shift_change(at)) return;
     // a bad entry is mostly repaired by the next poke of its kind
     case ($urandom_range(
         3, 0
@@ -579,8 +676,24 @@ module tb_ptg_throttle;
     return at % BurstGap < BurstLength;
   endfunction
 
+  // No operation starts in the quiet interval, so that the window shift of the burst account can
+  // be raised with nothing in flight. The burst right after it sees its window go down.
+  localparam int QuietLength = 120;
+
+  int shift_change_at;
+
+  function automatic logic in_quiet(int at);
+    return at >= shift_change_at - QuietLength / 2 && at < shift_change_at + QuietLength / 2;
+  endfunction
+
+  // no pokes or host writes from the quiet interval to the end of the burst after it
+  function automatic logic near_shift_change(int at);
+    return at >= shift_change_at - QuietLength && at < shift_change_at + BurstGap / 4;
+  endfunction
+
   task automatic start_operations(int at);
     operation_t op;
+    if (in_quiet(at)) return;
     if (at >= next_order && (percent(order_load) || in_burst(at))) begin
       op = blank_operation();
       op.source = SOURCE_ORDER;
@@ -658,6 +771,31 @@ module tb_ptg_throttle;
             at + 1
         ) && report_ready.size() != 0 && operations[report_ready[0]].commit <= at) begin
       id = report_ready.pop_front();
+    end else if (last_commit < at - 1 && !order_commit_at.exists(
+            at - 1
+        ) && !order_commit_at.exists(
+            at + 1
+        ) && host_active && host_write && host_write_waiting &&
+            at >= host_rise + HOST_COMMIT_AFTER_REQUEST && (order_commit_at.exists(
+            at + 2
+        ) || at > host_rise + 8 || percent(
+            30
+        ))) begin
+      operation_t op;
+      op = blank_operation();
+      op.source = SOURCE_HOST;
+      op.start = at;
+      op.key = at;
+      op.host_write = 1'b1;
+      op.host_table = host_session_table ? TABLE_SESSION_THROTTLE : TABLE_ACCOUNT_THROTTLE;
+      op.host_index = host_index;
+      op.host_entry = host_write_entry;
+      op.host_bad = host_write_bad;
+      id = next_id;
+      next_id++;
+      operations[id] = op;
+      host_write_waiting = 1'b0;
+      host_write_ack_at = at + 3;
     end else if (last_commit < at - 1 && !order_commit_at.exists(
             at - 1
         ) && !order_commit_at.exists(
@@ -748,6 +886,7 @@ module tb_ptg_throttle;
       commit.source <= op.source;
       if (op.source == SOURCE_HOST) begin
         commit.host_table <= percent(50) ? TABLE_ACCOUNT_EXPOSURE : TABLE_POSITION;
+        if (op.host_write) commit.host_table <= op.host_table;
       end
       if (op.source == SOURCE_ORDER) begin
         check.valid <= 1'b1;
@@ -770,19 +909,69 @@ module tb_ptg_throttle;
     if (host_release) begin
       host_release = 1'b0;
       throttle_table.request <= 1'b0;
-    end else if (!host_active && percent(6)) begin
+      throttle_table.write <= 1'b0;
+      throttle_table.inject <= 1'b0;
+      throttle_table.write_data <= STAGING_WIDTH'(random64());
+    end else if (!host_active && (percent(6) || host_readback)) begin
       host_active = 1'b1;
-      host_rise = at;
-      host_session_table = percent(35);
-      host_index = host_session_table ? int'(pick_session()) : int'(pick_account()) % NUM_ACCOUNTS;
+      host_rise   = at;
+      if (host_readback) begin
+        host_write = 1'b0;
+        host_readback = 1'b0;
+      end else begin
+        host_write = percent(35) && !near_shift_change(at);
+        host_session_table = percent(40);
+        host_index = host_session_table ? int'(pick_session())
+            : int'(pick_account()) % NUM_ACCOUNTS;
+      end
       host_versions.delete();
       host_version_bad.delete();
-      add_host_version();
+      if (host_write) begin
+        pick_host_write(at);
+      end else begin
+        add_host_version();
+      end
       throttle_table.request <= 1'b1;
+      throttle_table.write <= host_write;
+      throttle_table.inject <= host_write && host_write_bad;
+      throttle_table.write_data <= host_write ? STAGING_WIDTH'(host_write_entry)
+          : STAGING_WIDTH'(random64());
       throttle_table.table_id <= host_session_table ? TABLE_SESSION_THROTTLE
           : TABLE_ACCOUNT_THROTTLE;
       throttle_table.index <= TABLE_INDEX_WIDTH'(host_index);
     end
+  endtask
+
+  // A write mostly goes to a bad entry and repairs it. The new TAT lies around the time, and the
+  // ratio window around the current one, so that later orders see both.
+  task automatic pick_host_write(int at);
+    account_throttle_t entry;
+    logic [5:0] shift;
+    if (host_session_table) begin
+      foreach (hot_session[index]) begin
+        if (model_session_bad[hot_session[index]] && percent(80))
+          host_index = int'(hot_session[index]);
+      end
+    end else begin
+      foreach (hot_account[index]) begin
+        if (model_account_bad[hot_account[index][AccountIndexWidth-1:0]] && percent(80)) begin
+          host_index = int'(hot_account[index][AccountIndexWidth-1:0]);
+        end
+      end
+    end
+    shift = account_config[0][host_index%NUM_ACCOUNTS].window_shift;
+    entry = '0;
+    entry.gcra_tat = time_at(at) + 64'($urandom_range(150, 0)) - 64'd40;
+    if (percent(10)) entry.gcra_tat = random64();
+    entry.ratio_valid  = percent(80);
+    entry.ratio_window = (time_at(at) >> shift) + 64'($urandom_range(2, 0)) - 64'd1;
+    if (percent(10)) entry.ratio_window = random64();
+    entry.ratio_credits = 32'($urandom_range(3, 0));
+    if (host_session_table) entry = '{gcra_tat: entry.gcra_tat, default: '0};
+    host_write_entry = entry;
+    host_write_bad = percent(12);
+    host_write_waiting = 1'b1;
+    host_write_ack_at = 0;
   endtask
 
   // lookup host writes of the account config
@@ -844,8 +1033,7 @@ module tb_ptg_throttle;
     wrap = 1'b0;
     void'($value$plusargs("wrap=%b", wrap));
     // with wrap=1 the time passes 2^64 halfway through the run
-    time_base = wrap ? 64'hFFFF_FFFF_FFFF_FFFF - 64'(TimeStep) * 64'(cycles / 2)
-        : random64() >> 8;
+    time_base = wrap ? 64'hFFFF_FFFF_FFFF_FFFF - 64'(TimeStep) * 64'(cycles / 2) : random64() >> 8;
     $display("throttle: seed %0d, %0d cycles, %0d accounts, RATIO_EN %0d, time base %h", seed,
              cycles, NUM_ACCOUNTS, RATIO_EN, time_base);
 
@@ -861,6 +1049,22 @@ module tb_ptg_throttle;
     host_release = 1'b0;
     host_latency_max = 0;
     host_reads = '{0, 0};
+    host_writes = '{0, 0};
+    host_write = 1'b0;
+    host_write_waiting = 1'b0;
+    host_readback = 1'b0;
+    host_write_injects = 0;
+    host_write_repairs = 0;
+    session_forwards = 0;
+    account_forwards = 0;
+    window_downs = 0;
+    shift_downs = 0;
+    shift_turnovers = 0;
+    shift_change_at = (cycles / 2 / BurstGap) * BurstGap - QuietLength;
+    fills_behind = 0;
+    last_host_write_commit = -100;
+    last_host_write_table = TABLE_ACCOUNT_EXPOSURE;
+    last_host_write_index = 0;
     foreach (account_spacing[index]) account_spacing[index] = 0;
     for (int index = 0; index < HotSessions; index++) hot_session[index] = SESSION_WIDTH'($urandom);
     for (int index = 0; index < HotAccounts; index++) begin
@@ -957,6 +1161,24 @@ module tb_ptg_throttle;
     cycle <= 0;
 
     drain_end = cycles + 80;
+
+    // a larger window shift for the burst account, between two bursts, with its throttle entries
+    // repaired so that the next burst is released
+    while (cycle < shift_change_at || (host_active && host_write)
+           || cycle - last_host_write_commit < 8) begin
+      @(posedge clk);
+    end
+    poke_account(int'(hot_account[0][AccountIndexWidth-1:0]),
+                 model_account[hot_account[0][AccountIndexWidth-1:0]], 1'b0);
+    poke_session(int'(hot_session[0]), 1'b0);
+    begin
+      account_config_t entry;
+      entry = account_config[0][hot_account[0][AccountIndexWidth-1:0]];
+      entry.window_shift = entry.window_shift + 6'd4;
+      write_account_config(1'b0, int'(hot_account[0]), entry, 1'b0);
+    end
+    if (in_quiet(cycle) == 1'b0) fail("the window shift was raised after the quiet interval");
+
     while (cycle < drain_end) @(posedge clk);
 
     $display("throttle: %0d releases, fails session %0d account %0d ratio %0d, %0d held", releases,
@@ -972,6 +1194,22 @@ module tb_ptg_throttle;
         account_spacing[6]);
     $display("throttle: host reads %0d account %0d session, longest %0d cycles", host_reads[0],
              host_reads[1], host_latency_max);
+    $display("throttle: host writes %0d account %0d session, %0d injected, %0d repairs",
+             host_writes[0], host_writes[1], host_write_injects, host_write_repairs);
+    $display("throttle: orders 2 after a write of their entry, session %0d account %0d",
+             session_forwards, account_forwards);
+    $display("throttle: windows that went down %0d, fills behind the window %0d", window_downs,
+             fills_behind);
+    if (host_writes[0] == 0 || host_writes[1] == 0 || host_write_injects == 0
+        || host_write_repairs == 0 || session_forwards == 0 || account_forwards == 0) begin
+      fail("a host write stimulus bin was never reached");
+    end
+    $display("throttle: after the larger shift %0d windows went down, %0d turned over",
+             shift_downs, shift_turnovers);
+    if (RATIO_EN && (window_downs == 0 || fills_behind == 0 || shift_downs == 0
+        || shift_turnovers == 0)) begin
+      fail("a window stimulus bin was never reached");
+    end
 
     if (session_fails == 0 || account_fails == 0 || releases == 0 || random_holds == 0
         || zero_interval_releases == 0 || session_pairs == 0 || account_spacing[6] == 0

@@ -40,6 +40,7 @@ module tb_ptg_throttle_merge;
   ptg_frame_if report_frame ();
   ptg_table_if exposure_table ();
   ptg_table_if position_table ();
+  ptg_table_if throttle_table ();
   ptg_verdict_if verdict ();
   ptg_result_if book_result ();
   ptg_result_if exposure_result ();
@@ -62,6 +63,7 @@ module tb_ptg_throttle_merge;
       .report_frame   (report_frame),
       .exposure_table (exposure_table),
       .position_table (position_table),
+      .throttle_table (throttle_table),
       .verdict        (verdict),
       .book_result    (book_result),
       .exposure_result(exposure_result),
@@ -418,6 +420,8 @@ module tb_ptg_throttle_merge;
     exposure_table.ack = 1'b0;
     position_table.request = 1'b0;
     position_table.ack = 1'b0;
+    throttle_table.request = 1'b0;
+    throttle_table.ack = 1'b0;
     check.valid = 1'b0;
     check_parity.event_valid = 1'b0;
     book_result.valid = 1'b0;
