@@ -46,15 +46,18 @@ known issues of the README.
      - high
      - A due cancel takes the next message boundary ahead of released messages, and ingress credit
        counts the beats of waiting cancels.
-     - Not built yet. Planned: mass cancel under full ingress load measuring the interval.
+     - ``gate_cancel_rate`` (session, account and global passes beside 48-byte orders back to
+       back on the other sessions, the cancel interval measured, nothing lost), the egress and
+       cancel-path unit tests.
    * - DR4
      - 30,000 live orders, of which account 9 holds 3. An occupancy scan visits 13,800 buckets to
        find them, far from one cancel per 8 cycles.
      - high
      - Per-session and per-account doubly linked lists of live order slots. A scoped pass follows
        its list, and a global pass follows every session list.
-     - Not built yet. Planned: scoped and global mass cancel on a large book, and a delete of the
-       order under the cursor during a pass.
+     - ``gate_cancel_rate`` and ``gate_cancel_requests`` (scoped and global passes over thousands
+       of live orders at default sizes), ``gate_cancel_cursor`` (exchange cancel confirms and fills
+       timed onto the order under the cursor during a pass), the walker unit tests.
    * - DR5
      - 16,384 four-way buckets overflow from about 6,600 random live keys, and about 20% of orders
        are rejected with BOOK_FULL at 65,536.
@@ -78,8 +81,9 @@ known issues of the README.
      - high
      - A pass starts no earlier than w + 36 and only once every message with c0 <= w + 3 has left
        the egress.
-     - Not built yet. Planned: in-scope orders at c0 = w - 26 to w + 3 each get exactly one cancel
-       that leaves after the order.
+     - ``gate_cancel_window`` (in-scope orders at c0 = w - 26 to w + 6 around the kill write, each
+       released one cancelled exactly once after it has left the egress), the kill start-rule
+       assertions and the walker unit tests.
    * - DR8
      - Two replaces of one order 6 cycles apart. The second overwrites the pending values and
        releases a decrease at send, and the gate under-reserves from then on.
@@ -102,15 +106,16 @@ known issues of the README.
      - One cancel image and cancel template per layout (four), selected by the ``LAYOUT`` of the
        order's session. The same field restricts template matching to the session's layout.
      - Template matching by layout runs in ``gate_random_1`` to ``gate_random_3`` with two
-       layouts. Mass cancel not built yet. Planned: a global mass cancel over sessions of both
-       layouts, each cancel parsed in its own layout.
+       layouts. ``gate_cancel_layouts`` (a global pass over sessions of both layouts, each cancel
+       parsed by the exchange model in its own layout), the cancel-builder unit tests.
    * - R2
      - One bit flips in a scope-list link of session 5, which holds 1,000 live orders. The walker
        either stops after three cancels or follows a bad link into another list or a loop.
      - high
      - On a link or head parity error the event is logged and the pass is completed by a scan of
        every order-store slot for live orders in scope.
-     - Not built yet. Planned: parity injection on a link during a scoped pass.
+     - ``gate_cancel_list_parity`` (a link parity bit flipped in the RAM model during a scoped pass,
+       every order in scope still cancelled, the event logged as table 13), the walker unit test.
    * - R3
      - Order X with a replace R1 in flight is fully filled and deleted. A new order reuses ID X and
        its replace R2 reserves 500. The late reject of R1 matches the new X and clears R2, so the
@@ -126,7 +131,8 @@ known issues of the README.
      - high
      - One pending-pass bit per global, session and account scope, so a kill write always takes
        effect at once and no request is lost.
-     - Not built yet. Planned: 4,096 account kills with mass cancel during a long pass.
+     - ``gate_cancel_requests`` (3,000 account and session kills with mass cancel during a long
+       global pass, every pass served in the specified order), the kill selector assertions.
    * - R5
      - Under full load a mass cancel of ten orders leaves 60 released beats in the egress FIFO. It
        never drains afterwards, so every later order leaves after 92 cycles.
@@ -142,7 +148,8 @@ known issues of the README.
      - high
      - Cancel k of a pass is due at the pass start + 8k, and due cancels take the next boundary
        ahead of released messages, back to back when overdue.
-     - Not built yet. Planned: mass cancel under full load measuring the interval.
+     - ``gate_cancel_egress`` (due and overdue cancels against the egress, departures predicted
+       beat by beat) and ``gate_cancel_rate`` (the interval under load).
 
 Review of the state-core plan
 -----------------------------
@@ -182,7 +189,7 @@ failing cases and fixed in the plan.
      - high
      - A list parity event marks the lists untrusted until reset, and every later pass scans the
        order store.
-     - Scope-list unit test (the sticky flag). The walker that uses it is not built.
+     - Scope-list unit test (the sticky flag), ``gate_cancel_list_parity`` (a later pass scans).
    * - S4
      - A report's key is deleted and reinserted by a new order between the report's prefetch and
        its commit, and the report is applied to the old order's account.
@@ -242,3 +249,111 @@ failing cases and fixed in the plan.
      - None. Unit tests force those errors in the RAM models.
      - Book and scope-list unit tests.
 
+
+Review of the throttle and mass-cancel rules
+--------------------------------------------
+
+The rules for throttles, the ratio window, mass cancel and the report-side shadow hold were
+reviewed in the same way after they were written. The faults below were shown with failing cases.
+Where the fix column names no change, the case stays in the known issues of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 33 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
+     - The audit sink stalls. A message is admitted with exactly one spare audit place, and a
+       cancel record built in the next cycle takes that place, so the message's verdict record has
+       nowhere to go.
+     - high
+     - A cancel is built only when its record fits beyond the records kept for the messages in the
+       pipeline, and the pass waits otherwise.
+     - Egress and cancel-path unit tests (audit stalls with cancels), ``gate_cancel_rate``.
+   * - T2
+     - With 48-byte orders back to back, order records need five audit beats in six and cancel
+       records five in eight, so a pass cannot keep one cancel every 8 cycles without slowing the
+       ingress.
+     - medium
+     - While cancels flow, the ingress keeps room for four cancel records in the audit FIFO, so the
+       ingress takes what the audit stream leaves. The rates are stated in the specification.
+     - ``gate_cancel_rate`` (one cancel every 8.000 cycles beside killed orders at the full
+       ingress rate).
+   * - T3
+     - A session kill with mass cancel is cleared and the global kill is set without it. A pass
+       visits an order released just before the global kill and cancels it before the order has
+       left the egress.
+     - medium
+     - None yet. The walker's kill view would have to follow the start rule of every kill write.
+     - None.
+   * - T4
+     - An order under the cursor ends with a replace pending and leaves its lists without being
+       deleted. The walker follows its stale link into another list.
+     - medium
+     - The cursor moves when the order under it leaves its lists, in the same commit.
+     - Walker unit tests (ends at the cursor and at the next order), ``gate_cancel_cursor``.
+   * - T5
+     - One flipped bit in a throttle entry rejects every new order of that session or account with
+       ``PARITY`` until reset, and drops its fills.
+     - high
+     - Tables 10 and 11 are host-writable, each write a commit of its own at w + T_H.
+     - Throttle, sequencer and control unit tests (writes under load, a bad entry repaired),
+       ``gate_throttle_tables``.
+   * - T6
+     - A slow scan makes every later cancel overdue, so they leave back to back.
+     - medium
+     - None. Overdue cancels leave at the walker's visit rate, and the first cancel of a pass
+       starts its clock.
+     - ``gate_cancel_egress``.
+   * - T7
+     - ``WINDOW_SHIFT`` is raised. The stored window is then above every later window, and the
+       account is rejected with ``RATIO`` until reset.
+     - medium
+     - A message starts a new window whenever its window differs from the stored one.
+     - Throttle unit tests (a shift raised during a run), ``gate_ratio_window``.
+   * - T8
+     - A report stops in mid-message and never ends, so the report-side shadow hold and
+       ``TABLE_BUSY`` never end.
+     - medium
+     - None yet. A limit on report gaps would end it.
+     - None.
+   * - T9
+     - "First beat before the commit" can be read as before w, while the bank flips at w + 4.
+     - medium
+     - The hold covers every report whose first beat came before w + 4.
+     - Control unit test (report and commit timing cases), ``gate_shadow_hold_report``.
+   * - T10
+     - A pass over a scope without live orders has no defined end.
+     - low
+     - Such a pass ends without a cancel.
+     - Walker unit tests.
+   * - T11
+     - Read literally, the drain waits for rejected messages to leave the egress.
+     - low
+     - The drain counts messages that left the egress or were dropped as rejected.
+     - Kill start-rule assertions, ``gate_cancel_window``.
+   * - T12
+     - The first cycle in which ``KILL_STATUS`` shows a pending pass is not given.
+     - low
+     - Pass pending reads set from w + 4 at the latest.
+     - ``gate_cancel_requests``.
+   * - T13
+     - A scan after a list parity error may or may not cancel again the orders the walk has
+       already cancelled.
+     - low
+     - The scan skips the orders the pass has already cancelled.
+     - Walker unit test, ``gate_cancel_list_parity``.
+   * - T14
+     - The GCRA sums wrap at 2^64, so near the wrap a bucket can pass or reject wrongly.
+     - low
+     - None. The wrap is stated, and model and RTL agree on it.
+     - ``gate_throttle_wrap``.
+   * - T15
+     - The encoding of the cancel ``PRICE`` and of ``KILL_CONTROL`` scope 3 is open.
+     - low
+     - ``PRICE`` is the open price in ticks, unscaled, and scope 3 has no effect.
+     - Cancel-builder unit tests, ``gate_kill_timing``.
