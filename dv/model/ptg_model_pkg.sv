@@ -1,6 +1,7 @@
 package ptg_model_pkg;
   import ptg_pkg::*;
   import ptg_book_model_pkg::*;
+  import ptg_throttle_model_pkg::*;
 
   // timing rules of the gate, counted in port cycles
   localparam int HoldLatency = 32;
@@ -457,6 +458,8 @@ package ptg_model_pkg;
     int num_book_buckets;
     ptg_tables tables;
     ptg_book_model book;
+    ptg_throttle_model throttle;
+    ptg_report_hold_model report_hold;
 
     // kill bits as a message with a given c0 samples them
     kill_event_t kill_events[$];
@@ -513,12 +516,16 @@ package ptg_model_pkg;
       this.num_book_buckets = num_book_buckets;
       tables = new(num_accounts, num_instruments);
       book = new(num_orders, num_accounts, num_position_buckets, num_book_buckets);
+      throttle = new(num_accounts, ratio_en);
+      report_hold = new(ReportReady, ReportSpacing);
       reset();
     endfunction
 
     function void reset();
       tables.clear();
       book.reset();
+      throttle.reset();
+      report_hold.reset();
       kill_events.delete();
       host_state_writes.delete();
       last_state_commit = LongintMin;
@@ -624,7 +631,6 @@ package ptg_model_pkg;
           if (int'(table_index) >= table_entries(table_id)) return RespSlverr;
           if (data[0] && !host_writable(table_id)) return RespSlverr;
           if (init_state == 0) return RespSlverr;
-          if (table_id == TableAccountThrottle || table_id == TableSessionThrottle) return -1;
           if (init_state == 1) return -1;
           if (cycle - last_table_command <= TableAccessLimit + ShadowHoldCycles &&
               idle_seen < last_table_command)
@@ -648,7 +654,8 @@ package ptg_model_pkg;
     endfunction
 
     static function bit host_writable(int table_id);
-      return table_id <= TablePosition;
+      return table_id <= TablePosition || table_id == TableAccountThrottle ||
+          table_id == TableSessionThrottle;
     endfunction
 
     static function bit state_table(int table_id);
@@ -791,8 +798,11 @@ package ptg_model_pkg;
         if (init_state == 2) care[StatusInitDone] = 1'b1;
         expected[StatusInitDone] = 1'b1;
         if (cycle - last_commit > ShadowHoldCycles + BankSwitchDelay) begin
+          // a report that started before a bank switch holds banked writes until its ready cycle
+          int hold = report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay);
           care[StatusActiveBank] = 1'b1;
-          care[StatusShadowHold] = 1'b1;
+          care[StatusShadowHold] = hold >= 0;
+          expected[StatusShadowHold] = hold == 1;
           expected[StatusActiveBank] = 1'(tables.host_bank(cycle, 1'b1));
         end else begin
           // the bank of a message starting in the accept or the response cycle, when both agree
@@ -847,6 +857,8 @@ package ptg_model_pkg;
           end
           RegKillStatus: begin
             expected = {31'b0, kill_bit(KILL_GLOBAL, 0, cycle)};
+            // the pass bits follow the walker, whose cycles the ports do not show
+            if (mass_cancel_en) care[2:1] = 2'b00;
             if (kill_unsettled(cycle)) return "";
           end
           RegTableControl, RegKillControl: expected = '0;
@@ -916,6 +928,7 @@ package ptg_model_pkg;
           if (o.ended) care[447:128] = '0;
           if (!o.pending) care[447:288] = '0;
         end
+        TableAccountThrottle, TableSessionThrottle: image = throttle.image(table_id, index, bad);
         TableBookIndex: begin
           book_way_model_t w = book.index[index];
           image[0] = w.valid;
@@ -957,7 +970,7 @@ package ptg_model_pkg;
         book.exposure[w.index].notional[0] = w.image[191:128];
         book.exposure[w.index].notional[1] = w.image[255:192];
         book.exposure[w.index].bad = w.bad;
-      end else begin
+      end else if (w.table_id == TablePosition) begin
         book.position[w.index].valid = w.image[0];
         book.position[w.index].account = w.image[31:16];
         book.position[w.index].instrument = w.image[47:32];
@@ -965,6 +978,8 @@ package ptg_model_pkg;
         book.position[w.index].net = w.image[127:64];
         book.position[w.index].open_sell = w.image[175:128];
         book.position[w.index].bad = w.bad;
+      end else begin
+        throttle.host_write(w.table_id, w.index, w.image, w.bad);
       end
     endfunction
 
@@ -1266,6 +1281,7 @@ package ptg_model_pkg;
           extract(m, v, t);
           fails |= length_fails(m, v, t);
           fails |= order_fails(m, v, t);
+          fails |= throttle_fails(m, v);
         end else begin
           fails[REASON_TEMPLATE] = 1'b1;
         end
@@ -1288,6 +1304,7 @@ package ptg_model_pkg;
       int slot;
       if (v.kind != ORDER_NEW && v.kind != ORDER_REPLACE) return;
       note_state_commit(v.commit);
+      throttle.released(v.c0);
       if (v.kind == ORDER_NEW) begin
         book.insert(v.session, v.value[FIELD_CLORDID], int'(v.value[FIELD_ACCOUNT]),
                     int'(v.value[FIELD_INSTRUMENT]), v.side, 32'(v.value[FIELD_QUANTITY]),
@@ -1346,6 +1363,7 @@ package ptg_model_pkg;
       bit bad_exposure;
       bit bad_position;
       int bad_way;
+      int fill_table;
       v.commit = cycle;
       note_state_commit(cycle);
       if (!v.report_valid) return;
@@ -1358,14 +1376,18 @@ package ptg_model_pkg;
         return;
       end
 
-      // entries a report uses once it applies to its order
+      // entries a report uses once it applies to its order, the lowest table logged
       bad_exposure = book.exposure[o.account].bad;
       bad_position = book.position_bucket_bad(o.account, o.instrument, bad_way);
-      if (bad_exposure || bad_position) begin
+      fill_table = fill_bad_table(v, o.account);
+      if (bad_exposure || bad_position || fill_table >= 0) begin
         reports_by_kind[v.kind]++;
         reports_invalid++;
-        parity_event(bad_exposure ? TableAccountExposure : TablePosition,
-                     bad_exposure ? o.account : bad_way);
+        if (fill_table == TableAccountConfig) parity_event(TableAccountConfig, o.account);
+        else if (bad_exposure || bad_position)
+          parity_event(bad_exposure ? TableAccountExposure : TablePosition,
+                       bad_exposure ? o.account : bad_way);
+        else parity_event(TableAccountThrottle, o.account);
         kill_change(cycle + ReportKillDelay + KillDelay, KILL_ACCOUNT, o.account, 1'b1, 1'b1);
         return;
       end
@@ -1382,6 +1404,39 @@ package ptg_model_pkg;
       if (v.kind == REPORT_REPLACE_ACK && o.pending && !o.ended && cycle - o.replaced < RaceWindow)
         book.store[slot].fast_ack = 1'b1;
       book.report(slot, v.kind, v.value[FIELD_QUANTITY]);
+      if (v.kind == REPORT_FILL) fill_credit(v, o.account);
+    endfunction
+
+    // codes 24 to 26, with the session and account configs of the message's bank
+    function bit [31:0] throttle_fails(ptg_message m, ptg_verdict v);
+      bit account_ok = v.present[FIELD_ACCOUNT] && v.value[FIELD_ACCOUNT] < 64'(num_accounts);
+      int account = account_ok ? int'(v.value[FIELD_ACCOUNT]) : 0;
+      session_config_t session;
+      account_config_t account_config = '0;
+      if (v.kind != ORDER_NEW && v.kind != ORDER_REPLACE) return '0;
+      session = decode_session(tables.message_entry(TableSessionConfig, m.session, m.c0).image);
+      note_use(v, TableSessionThrottle, m.session, throttle.session_bad(m.session));
+      if (account_ok) begin
+        account_config = decode_account(
+            tables.message_entry(TableAccountConfig, account, m.c0).image);
+        note_use(v, TableAccountThrottle, account, throttle.account_bad(account));
+      end
+      return throttle.check(m.c0, m.session, session, account_ok, account, account_config,
+                            m.time_ns);
+    endfunction
+
+    // an applied fill with RATIO_EN reads the account config of its first beat's bank and the
+    // account throttle entry, -1 when neither is bad
+    function int fill_bad_table(ptg_verdict v, int account);
+      if (!ratio_en || v.kind != REPORT_FILL) return -1;
+      if (tables.message_entry(TableAccountConfig, account, v.c0).bad) return TableAccountConfig;
+      if (throttle.account_bad(account)) return TableAccountThrottle;
+      return -1;
+    endfunction
+
+    function void fill_credit(ptg_verdict v, int account);
+      version_t entry = tables.message_entry(TableAccountConfig, account, v.c0);
+      throttle.fill(account, decode_account(entry.image), v.time_ns);
     endfunction
 
     function void build_records(ptg_verdict v);

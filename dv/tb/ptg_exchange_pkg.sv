@@ -62,6 +62,7 @@ package ptg_exchange_pkg;
     int unsolicited_cancel_percent;
     int forget_percent;
     bit enabled;
+    bit holding;
 
     // statistics
     int parsed[3];
@@ -319,7 +320,7 @@ package ptg_exchange_pkg;
       if (enabled && unknown_percent > 0 && rng.below(100 * unsolicited_interval) < unknown_percent * 10)
         plan(rng.below(NUM_SESSIONS), rng.next(), rng.below(NUM_REPORT_KINDS), 64'(rng.range(1, 500)),
              delay(), 1'b1);
-      while (schedule.size() > 0 && port.queue.size() < queue_limit) begin
+      while (!holding && schedule.size() > 0 && port.queue.size() < queue_limit) begin
         exchange_report_t r = schedule[0];
         ptg_stimulus s;
         if (r.due > now) break;

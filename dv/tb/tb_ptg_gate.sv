@@ -4,6 +4,7 @@ module tb_ptg_gate
   import ptg_tb_pkg::*;
   import ptg_test_pkg::*;
   import ptg_state_test_pkg::*;
+  import ptg_throttle_test_pkg::*;
 #(
     parameter bit MASS_CANCEL_EN       = 1'b1,
     parameter bit AUDIT_EN             = 1'b1,
@@ -297,6 +298,8 @@ module tb_ptg_gate
   ptg_model model;
   ptg_scoreboard sb;
   ptg_state_tests tests;
+  ptg_throttle_tests throttle_tests;
+  ptg_cancel_test_pkg::ptg_cancel_monitor cancel_monitor;
 
   // every port sample of a cycle goes to the scoreboard half a cycle later, in a fixed order
   always @(negedge clk) begin
@@ -307,7 +310,11 @@ module tb_ptg_gate
       automatic stream_sample_t notice = u_notice_monitor.samples.pop_front();
       automatic stream_sample_t audit = u_audit_monitor.samples.pop_front();
       automatic ref_sample_t quote = u_ref_monitor.samples.pop_front();
+      egress = cancel_monitor.egress_filter(egress);
+      audit = cancel_monitor.audit_filter(audit);
       sb.begin_cycle(order.cycle, order.reset);
+      model.report_hold.port_sample(report.cycle, report.reset, report.valid && report.ready,
+                                    report.last);
       while (u_host.events.size() > 0 && u_host.events[0].respond <= order.cycle)
         sb.host_event(u_host.events.pop_front());
       while (tests.orders.started.size() > 0 && tests.orders.started[0].c0 <= order.cycle)
@@ -323,6 +330,20 @@ module tb_ptg_gate
       sb.end_cycle(order.cycle);
     end
   end
+
+  // a scope-list link with inverted parity, for the mass-cancel tests; the path exists only in
+  // the build with behavioural RAMs
+`ifndef PTG_ASAP7_MACROS
+  always @(posedge clk)
+    if (cancel_monitor != null && cancel_monitor.flip_slot >= 0) begin
+      if (cancel_monitor.flip_word == 0)
+        u_dut.u_scope_lists.u_session_next.u_ram.g_flop.mem[cancel_monitor.flip_slot][LINK_WIDTH] ^= 1'b1;
+      else
+        u_dut.u_scope_lists.u_account_next.u_ram.g_flop.mem[cancel_monitor.flip_slot][LINK_WIDTH] ^= 1'b1;
+      cancel_monitor.flip_slot = -1;
+      cancel_monitor.flips_done++;
+    end
+`endif
 
   // open transfers, for placing a reset inside a message
   assign tb_if.order_inside = s_order_tvalid && s_order_tready && !s_order_tlast;
@@ -394,10 +415,19 @@ module tb_ptg_gate
     $display("test %s seed %0d, %0d accounts, %0d instruments, features %b%b%b", test_name, seed,
              NUM_ACCOUNTS, NUM_INSTRUMENTS, MASS_CANCEL_EN, AUDIT_EN, RATIO_EN);
     time_base = {16'h0017, 16'(seed * 977), 32'h0};
+    void'($value$plusargs("TIME_BASE=%h", time_base));
     model = new(NUM_ACCOUNTS, NUM_INSTRUMENTS, NUM_ORDERS, MASS_CANCEL_EN, AUDIT_EN, RATIO_EN,
                 NUM_POSITION_BUCKETS, NUM_BOOK_BUCKETS);
     sb = new(model, NUM_INSTRUMENTS);
-    tests = new(tb_if, model, sb, seed);
+    cancel_monitor = new(model, sb);
+    if (ptg_throttle_tests::owns(test_name)) begin
+      throttle_tests = new(tb_if, model, sb, seed);
+      tests = throttle_tests;
+    end else if (ptg_cancel_test_pkg::owns(test_name)) begin
+      tests = ptg_cancel_test_pkg::create_tests(tb_if, model, sb, seed, cancel_monitor);
+    end else begin
+      tests = new(tb_if, model, sb, seed);
+    end
     void'($value$plusargs("CASES=%s", tests.cases_dir));
     u_order_driver.port = tests.orders;
     u_report_driver.port = tests.reports;

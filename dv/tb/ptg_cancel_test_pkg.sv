@@ -1,0 +1,1525 @@
+package ptg_cancel_test_pkg;
+  import ptg_pkg::*;
+  import ptg_model_pkg::*;
+  import ptg_book_model_pkg::*;
+  import ptg_cancel_model_pkg::*;
+  import ptg_tb_pkg::*;
+  import ptg_exchange_pkg::*;
+  import ptg_test_pkg::*;
+  import ptg_state_test_pkg::*;
+
+  localparam int FullLayout = 3;
+  localparam int FullNewTemplate = 3;
+  localparam int FullCancelTemplate = 4;
+  localparam int FullConfirmTemplate = 14;
+  localparam int FullRejectTemplate = 15;
+  localparam int FullImageLength = 40;
+  localparam int FullLocateOffset = 27;
+  localparam int LinkSessionNext = 0;
+  localparam int LinkAccountNext = 2;
+  localparam int PassLimitBase = 4000;
+  localparam int PollCycles = 16;
+
+  // a generated cancel as it left the egress
+  class ptg_seen_cancel;
+    int session;
+    byte unsigned bytes[$];
+    longint present;
+    longint departures[$];
+
+    function longint first();
+      return departures[0];
+    endfunction
+
+    function longint last();
+      return departures[departures.size()-1];
+    endfunction
+  endclass
+
+  class ptg_seen_record;
+    bit [63:0] beats[AUDIT_BEATS];
+  endclass
+
+  // Generated cancels and their records are removed from the samples before the scoreboard sees
+  // them, so that it keeps checking released messages and order records alone.
+  class ptg_cancel_monitor;
+    ptg_scoreboard sb;
+    ptg_model model;
+    bit enabled;
+    bit keep_ready;
+    ptg_seen_cancel seen[$];
+    ptg_seen_record records[$];
+    int egress_total[NUM_SESSIONS];
+    int cancels[NUM_SESSIONS];
+    bit ready_log[longint];
+    bit [63:0] time_base;
+    bit have_time;
+
+    // scope-list link whose stored parity the testbench inverts, -1 for none
+    int flip_slot;
+    int flip_word;
+    int flips_done;
+
+    local int position;
+    local bit decided;
+    local bit generated;
+    local ptg_seen_cancel open;
+    local stream_sample_t previous;
+    local bit previous_generated;
+    local int audit_position;
+    local bit audit_generated;
+    local bit [63:0] audit_beats[$];
+    local stream_sample_t audit_previous;
+    local bit audit_previous_generated;
+
+    function new(ptg_model model, ptg_scoreboard sb);
+      this.model = model;
+      this.sb = sb;
+      flip_slot = -1;
+      previous.reset = 1'b1;
+      audit_previous.reset = 1'b1;
+    endfunction
+
+    function bit idle();
+      return open == null && audit_beats.size() == 0;
+    endfunction
+
+    function bit [63:0] time_at(longint cycle);
+      return time_base + 64'(cycle * 256 / 100);
+    endfunction
+
+    // due released beat
+    function bit released_next(stream_sample_t s);
+      egress_beat_t e;
+      if (sb.egress_expected.size() == 0) return 1'b0;
+      e = sb.egress_expected[0];
+      if (e.arrival + HoldLatency > s.cycle) return 1'b0;
+      return s.user == 6'(e.session) && s.keep == e.keep && s.last == e.last &&
+          ((s.data ^ e.data) & ptg_scoreboard::lane_mask(e.keep)) == 0;
+    endfunction
+
+    function void held(string name, stream_sample_t earlier, stream_sample_t s);
+      if (earlier.reset || earlier.cycle != s.cycle - 1 || !earlier.valid || earlier.ready) return;
+      if (!s.valid)
+        ptg_log::error($sformatf("%s tvalid fell in cycle %0d before the beat was taken", name, s.cycle));
+      else if (s.data != earlier.data || s.keep != earlier.keep || s.last != earlier.last ||
+               s.user != earlier.user)
+        ptg_log::error($sformatf("%s beat changed in cycle %0d while stalled", name, s.cycle));
+    endfunction
+
+    function stream_sample_t egress_filter(stream_sample_t s);
+      stream_sample_t out = s;
+      if (!enabled) return s;
+      if (s.reset) begin
+        position = 0;
+        decided = 1'b0;
+        generated = 1'b0;
+        open = null;
+        previous = s;
+        previous_generated = 1'b0;
+        return s;
+      end
+      if (!have_time) begin
+        time_base = s.time_ns - 64'(s.cycle * 256 / 100);
+        have_time = 1'b1;
+      end
+      if (keep_ready) ready_log[s.cycle] = s.ready;
+
+      // a message boundary decides between a released message and a generated cancel
+      if (s.valid && position == 0 && !decided) begin
+        decided = 1'b1;
+        generated = !released_next(s);
+      end
+      if (previous_generated) held("egress (generated cancel)", previous, s);
+      if (decided && generated) begin
+        if (open == null) begin
+          open = new();
+          open.session = int'(s.user);
+          open.present = s.cycle;
+        end
+        if (s.valid && s.ready) begin
+          if (s.user != 6'(open.session))
+            ptg_log::error($sformatf("generated cancel changed tuser in cycle %0d", s.cycle));
+          if (!s.last && s.keep != 8'hff)
+            ptg_log::error($sformatf("generated cancel beat in cycle %0d with tkeep %02h before tlast",
+                                     s.cycle, s.keep));
+          if (s.last && !ptg_scoreboard::contiguous(s.keep))
+            ptg_log::error($sformatf("generated cancel last beat in cycle %0d with tkeep %02h", s.cycle,
+                                     s.keep));
+          for (int j = 0; j < 8; j++) if (s.keep[j]) open.bytes.push_back(s.data[8*j+:8]);
+          open.departures.push_back(s.cycle);
+          sb.last_departure = s.cycle;
+          sb.have_departure = 1'b1;
+          sb.last_activity = s.cycle;
+        end
+        out.valid = 1'b0;
+      end
+      previous = s;
+      previous_generated = decided && generated;
+
+      if (s.valid && s.ready) begin
+        position++;
+        if (s.last) begin
+          egress_total[s.user]++;
+          if (generated) begin
+            cancels[open.session]++;
+            seen.push_back(open);
+            if (sb.listener != null) sb.listener.egress_message(open.session, open.bytes, s.cycle);
+            open = null;
+          end
+          position = 0;
+          decided = 1'b0;
+          generated = 1'b0;
+        end
+      end
+      return out;
+    endfunction
+
+    function stream_sample_t audit_filter(stream_sample_t s);
+      stream_sample_t out = s;
+      if (!enabled || !model.audit_en) return s;
+      if (s.reset) begin
+        audit_position = 0;
+        audit_generated = 1'b0;
+        audit_beats.delete();
+        audit_previous = s;
+        audit_previous_generated = 1'b0;
+        return s;
+      end
+      // the record type in the first beat decides for the whole record
+      if (s.valid && audit_position == 0) audit_generated = s.data[33:32] == RecordGenerated;
+      if (audit_previous_generated) held("audit (generated cancel)", audit_previous, s);
+      audit_previous = s;
+      audit_previous_generated = audit_generated;
+      if (audit_generated) out.valid = 1'b0;
+      if (s.valid && s.ready) begin
+        audit_position++;
+        if (audit_generated) begin
+          if (s.keep != 8'hff)
+            ptg_log::error($sformatf("audit tkeep %02h in cycle %0d (generated cancel)", s.keep, s.cycle));
+          audit_beats.push_back(s.data);
+          if (s.last || audit_position == AUDIT_BEATS) begin
+            if (!s.last || audit_position != AUDIT_BEATS) begin
+              ptg_log::error($sformatf("generated cancel record of %0d beats with tlast %0d in cycle %0d",
+                                       audit_position, s.last, s.cycle));
+            end else begin
+              ptg_seen_record r = new();
+              foreach (r.beats[b]) r.beats[b] = audit_beats[b];
+              records.push_back(r);
+            end
+            audit_beats.delete();
+          end
+        end
+        if (s.last || audit_position == AUDIT_BEATS) begin
+          audit_position = 0;
+          audit_generated = 1'b0;
+        end
+      end
+      return out;
+    endfunction
+  endclass
+
+  typedef struct {
+    int     count;
+    int     minimum;
+    int     maximum;
+    longint total;
+    int     worst_late;
+    int     first_lag;
+  } interval_stats_t;
+
+  class ptg_cancel_tests extends ptg_state_tests;
+    ptg_cancel_model cancel_model;
+    ptg_cancel_monitor monitor;
+    bit load_running;
+    int load_exclude_session;
+    int load_exclude_account;
+    int load_only_session;
+    int load_sent;
+    int extra_accounts[$];
+    longint later_accept;
+    int late_cancels;
+
+    function new(virtual ptg_tb_if vif, ptg_model model, ptg_scoreboard sb, bit [63:0] seed,
+                 ptg_cancel_monitor monitor);
+      super.new(vif, model, sb, seed);
+      this.monitor = monitor;
+      cancel_model = new(model);
+    endfunction
+
+    static function field_desc_t field_at(bit [5:0] offset, bit [2:0] width_m1, bit big_endian);
+      field_desc_t d;
+      d.present = 1'b1;
+      d.offset = offset;
+      d.width_m1 = width_m1;
+      d.big_endian = big_endian;
+      return d;
+    endfunction
+
+    // layout 3, every cancel field present
+    function template_t full_template(int kind);
+      template_t t = '0;
+      t.valid = 1'b1;
+      t.kind = 3'(kind);
+      t.layout = 2'(FullLayout);
+      t.type_offset = 6'd0;
+      t.type_width_m1 = 2'd1;
+      t.side_buy = 8'h42;
+      t.side_sell = 8'h53;
+      t.side_short = 8'h54;
+      t.price_scale = 32'd1;
+      t.fields[FIELD_LENGTH] = field_at(6'd2, 3'd0, 1'b0);
+      t.fields[FIELD_CLORDID] = field_at(6'd5, 3'd7, 1'b0);
+      case (kind)
+        ORDER_NEW, ORDER_CANCEL: begin
+          t.type_value = kind == ORDER_NEW ? 32'h464e : 32'h4643;
+          t.fields[FIELD_ACCOUNT] = field_at(6'd3, 3'd1, 1'b1);
+          t.fields[FIELD_INSTRUMENT] = field_at(6'd13, 3'd2, 1'b1);
+          t.fields[FIELD_SIDE] = field_at(6'd16, 3'd0, 1'b0);
+          t.fields[FIELD_QUANTITY] = field_at(6'd17, 3'd3, 1'b1);
+          t.fields[FIELD_PRICE] = field_at(6'd21, 3'd5, 1'b0);
+          t.fields[FIELD_LOCATE] = field_at(6'(FullLocateOffset), 3'd0, 1'b0);
+          t.min_length = 8'(FullImageLength);
+          t.max_length = kind == ORDER_NEW ? 8'd48 : 8'(FullImageLength);
+          // the cancel's price field carries ticks whatever the scale says
+          if (kind == ORDER_CANCEL) t.price_scale = 32'd100;
+        end
+        default: begin
+          t.type_value = kind == REPORT_CANCEL ? 32'h3252 : 32'h3652;
+          t.min_length = 8'd16;
+          t.max_length = 8'd16;
+        end
+      endcase
+      return t;
+    endfunction
+
+    task setup_full_layout();
+      bit [31:0] words[$];
+      byte unsigned image[64];
+      int entries = 0;
+      write_template(TableOrderTemplate, FullNewTemplate, full_template(ORDER_NEW));
+      write_template(TableOrderTemplate, FullCancelTemplate, full_template(ORDER_CANCEL));
+      write_template(TableReportTemplate, FullConfirmTemplate, full_template(REPORT_CANCEL));
+      write_template(TableReportTemplate, FullRejectTemplate, full_template(REPORT_CANCEL_REJ));
+      entries += 4;
+      foreach (image[i]) image[i] = 8'(rng.next());
+      image[0] = 8'h43;
+      image[1] = 8'h46;
+      image[FullLocateOffset] = 8'h01;
+      for (int w = 0; w < 16; w++)
+        words.push_back({image[4*w+3], image[4*w+2], image[4*w+1], image[4*w]});
+      words.push_back({20'b0, 4'(FullCancelTemplate), 8'(FullImageLength)});
+      config_write(TableCancelImage, FullLayout, words);
+      entries++;
+      for (int s = 56; s < 60; s++) begin
+        write_session(s, 1'b1, FullLayout);
+        entries++;
+      end
+      settle_both_banks(entries);
+    endtask
+
+    task configure_cancel();
+      configure(1'b1, 1'b0);
+      setup_full_layout();
+      egress.ready_percent = 100;
+      notices.ready_percent = 100;
+      audits.ready_percent = 100;
+      exchange.reject_percent = 0;
+      exchange.unsolicited_interval = 0;
+      exchange.unknown_percent = 0;
+      exchange.cancel_confirm_percent = 100;
+      exchange.replace_ack_percent = 100;
+      exchange.min_delay = 20;
+      exchange.max_delay = 200;
+      monitor.enabled = 1'b1;
+      reg_write(RegIrqMask, 32'h1 << IrqPassDone);
+      start_exchange(1'b0);
+    endtask
+
+    // extra accounts, both banks
+    task add_accounts(input int count);
+      int added = 0;
+      for (int a = 0; a < num_accounts && added < count; a++) begin
+        if (in_list(a, account_pool)) continue;
+        write_account(a, 1'b1, 64'hffff_ffff_ffff_ffff);
+        extra_accounts.push_back(a);
+        added++;
+      end
+      settle_both_banks(added);
+    endtask
+
+    function int layout_of(int session);
+      return traffic.session_layout(session);
+    endfunction
+
+    // resting order
+    function ptg_stimulus book_order(int session, int account, int instrument, int side = -1);
+      ptg_stimulus s;
+      if (side < 0) side = rng.chance(70) ? SideBuy : SideShort;
+      s = make_order(session, ORDER_NEW, account, instrument, side, 64'(rng.range(1, 3000)),
+                     order_ticks(session, instrument), new_clordid(session));
+      s.idle_before = 0;
+      return expecting(s, REASON_NONE);
+    endfunction
+
+    task fill_book(input int sessions[$], input int accounts[$], input int count);
+      for (int i = 0; i < count; i++)
+        send(book_order(sessions[rng.below(sessions.size())], accounts[rng.below(accounts.size())],
+                        instrument_pool[rng.below(4)]), 8);
+    endtask
+
+    // KILL_CONTROL with MASS_CANCEL
+    task mass_kill(input int scope, input int id, input bit set, output longint accept,
+                   input longint start = 0);
+      bit [1:0] response;
+      bit [31:0] data = {16'(id), 12'b0, 1'b1, 2'(scope), set};
+      write(RegKillControl, data, response, accept, 4'hf, start);
+      if (response != RespOkay) ptg_log::error($sformatf("KILL_CONTROL write answered %0d", response));
+      void'(cancel_model.kill_write(accept, data));
+    endtask
+
+    // pass pending reads set from w + 4 until the pass builds its first cancel, at w + 36 or later
+    task check_pending(input longint write, input string label);
+      bit [31:0] status;
+      bit [1:0] response;
+      read(RegKillStatus, status, response, write + KillDelay);
+      if (vif.cycle < write + PassStartDelay && !status[KillStatusPending])
+        ptg_log::error($sformatf("%s: KILL_STATUS 0x%08h read before cycle %0d shows no pass pending (kill written in %0d)",
+                                 label, status, write + PassStartDelay, write));
+    endtask
+
+    task mass_kill_later(input int scope, input int id, input longint start);
+      longint accept;
+      later_accept = -1;
+      mass_kill(scope, id, 1'b1, accept, start);
+      later_accept = accept;
+    endtask
+
+    // the book as every order up to c0 = w + 3 left it, for the pass of a kill written in w
+    task wait_book(input longint write);
+      while (vif.cycle < write + PassDrainOffset + CommitOffset + 3) @(posedge vif.clk);
+    endtask
+
+    task wait_passes(input longint since, input int limit, output longint done);
+      bit [31:0] status;
+      do begin
+        repeat (PollCycles) @(posedge vif.clk);
+        reg_read(RegKillStatus, status);
+      end while (status[KillStatusPending:KillStatusActive] != 0 && vif.cycle - since < limit);
+      done = vif.cycle;
+      if (status[KillStatusPending:KillStatusActive] != 0)
+        ptg_log::error($sformatf("KILL_STATUS 0x%08h: passes still active or pending %0d cycles after cycle %0d",
+                                 status, limit, since));
+      wait_egress_quiet();
+    endtask
+
+    // Cancels already built can leave after the pass bits clear, so the tests wait until the
+    // egress and the audit stream have carried no generated cancel for a while.
+    task wait_egress_quiet();
+      int count = monitor.seen.size();
+      int at_start = count;
+      longint last_change = vif.cycle;
+      longint start = vif.cycle;
+      while (vif.cycle - last_change < 100 && vif.cycle - start < 4000) begin
+        @(posedge vif.clk);
+        if (monitor.seen.size() != count || !monitor.idle() ||
+            (model.audit_en && monitor.records.size() < monitor.seen.size())) begin
+          count = monitor.seen.size();
+          last_change = vif.cycle;
+        end
+      end
+      if (count - at_start > late_cancels) late_cancels = count - at_start;
+    endtask
+
+    task wait_first_cancel(input int first_seen, input int limit);
+      longint start = vif.cycle;
+      while (monitor.seen.size() <= first_seen && vif.cycle - start < limit) @(posedge vif.clk);
+    endtask
+
+    // release the exchange and drain
+    task exchange_settle();
+      longint start = vif.cycle;
+      exchange.holding = 1'b0;
+      while ((!exchange.idle() || orders.busy() || reports.busy() || !sb.idle() || !monitor.idle()) &&
+             vif.cycle - start < DrainLimit)
+        @(posedge vif.clk);
+      repeat (40) @(posedge vif.clk);
+      if (!exchange.idle())
+        ptg_log::error($sformatf("exchange still holds %0d reports after %0d cycles",
+                                 exchange.schedule.size(), DrainLimit));
+    endtask
+
+    // the base drain can stop in a gap between two answers of a running exchange
+    task settle_book();
+      longint start = vif.cycle;
+      while ((orders.busy() || reports.busy() || !sb.idle() || !monitor.idle() ||
+              (!exchange.holding && !exchange.idle())) && vif.cycle - start < DrainLimit)
+        @(posedge vif.clk);
+      if (orders.busy() || reports.busy() || !sb.idle())
+        ptg_log::error($sformatf("traffic not settled after %0d cycles: %s", DrainLimit, sb.pending_text()));
+      repeat (40) @(posedge vif.clk);
+    endtask
+
+    function void compare_cancel(ptg_cancel c, int seen_index, longint write, string label);
+      ptg_seen_cancel s = monitor.seen[seen_index];
+      string text = "";
+      if (s.session != c.session) text = {text, $sformatf(" session %0d", s.session)};
+      if (s.bytes.size() != c.bytes.size()) begin
+        text = {text, $sformatf(" %0d bytes", s.bytes.size())};
+      end else begin
+        foreach (s.bytes[i])
+          if (s.bytes[i] != c.bytes[i]) begin
+            text = {text, $sformatf(" byte %0d is %02h, expected %02h", i, s.bytes[i], c.bytes[i])};
+            break;
+          end
+      end
+      if (model.audit_en) begin
+        if (seen_index >= monitor.records.size()) begin
+          text = {text, " no audit record"};
+        end else begin
+          ptg_seen_record r = monitor.records[seen_index];
+          for (int b = 0; b < 4; b++)
+            if (r.beats[b] != c.audit[b])
+              text = {text, $sformatf(" audit beat %0d %016h, expected %016h", b, r.beats[b], c.audit[b])};
+          if (r.beats[4] < monitor.time_at(write + PassStartDelay) || r.beats[4] > monitor.time_at(s.first()))
+            text = {text, $sformatf(" audit time %0d outside %0d to %0d", r.beats[4],
+                                    monitor.time_at(write + PassStartDelay), monitor.time_at(s.first()))};
+        end
+      end
+      if (text != "")
+        ptg_log::error($sformatf("%s: %s left in cycle %0d differs:%s", label, c.describe(), s.first(), text));
+    endfunction
+
+    // service order seen on the egress
+    function void print_runs(int first_seen, int count, int limit, string label);
+      string text = "";
+      int shown = 0;
+      int i = first_seen;
+      while (i < first_seen + count && i < monitor.records.size() && shown < limit) begin
+        int session = int'(monitor.records[i].beats[0][13:8]);
+        int account = int'(monitor.records[i].beats[2][63:48]);
+        int same_session = 1;
+        int same_account = 1;
+        while (i + same_session < monitor.records.size() && i + same_session < first_seen + count &&
+               int'(monitor.records[i+same_session].beats[0][13:8]) == session)
+          same_session++;
+        while (i + same_account < monitor.records.size() && i + same_account < first_seen + count &&
+               int'(monitor.records[i+same_account].beats[2][63:48]) == account)
+          same_account++;
+        if (same_account >= same_session) begin
+          text = {text, $sformatf(" account %0d x%0d,", account, same_account)};
+          i += same_account;
+        end else begin
+          text = {text, $sformatf(" session %0d x%0d,", session, same_session)};
+          i += same_session;
+        end
+        shown++;
+      end
+      $display("%s, cancels from %0d:%s", label, first_seen, text);
+    endfunction
+
+    // cancels of one pass, in order
+    function void compare_pass(ptg_cancel planned[$], int first_seen, longint write, string label);
+      int got = monitor.seen.size() - first_seen;
+      for (int i = 0; i < planned.size() && i < got; i++)
+        compare_cancel(planned[i], first_seen + i, write, label);
+      if (got != planned.size())
+        ptg_log::error($sformatf("%s: %0d cancels on the egress, the model builds %0d", label, got,
+                                 planned.size()));
+    endfunction
+
+    // the latest cycle the pass clock can have started: no cancel leaves before it is due
+    function longint clock_bound(int first_seen, int count);
+      longint origin = monitor.seen[first_seen].first();
+      for (int k = 1; k < count && first_seen + k < monitor.seen.size(); k++)
+        if (monitor.seen[first_seen+k].first() - longint'(CancelSpacing * k) < origin)
+          origin = monitor.seen[first_seen+k].first() - longint'(CancelSpacing * k);
+      return origin;
+    endfunction
+
+    // Measured from the first cancel, cancel k must leave by first + 8k + bound. With strict set,
+    // every cancel is also held to the pass clock that the later cancels imply, which catches a
+    // late first cancel followed by a catch-up burst.
+    function interval_stats_t check_spacing(int first_seen, int count, int bound, string label,
+                                            bit strict = 1'b0);
+      interval_stats_t stats = '{0, 0, 0, 0, 0, 0};
+      longint origin;
+      longint clock;
+      if (count == 0 || first_seen >= monitor.seen.size()) return stats;
+      origin = monitor.seen[first_seen].first();
+      clock = clock_bound(first_seen, count);
+      stats.first_lag = int'(origin - clock);
+      if (strict && stats.first_lag > bound)
+        ptg_log::error($sformatf("%s: first cancel left in cycle %0d, %0d cycles after the pass clock that later cancels imply (cycle %0d, bound %0d)",
+                                 label, origin, stats.first_lag, clock, bound));
+      for (int k = 1; k < count && first_seen + k < monitor.seen.size(); k++) begin
+        longint departure = monitor.seen[first_seen+k].first();
+        int interval = int'(departure - monitor.seen[first_seen+k-1].first());
+        int late = int'(departure - (origin + longint'(CancelSpacing * k)));
+        if (stats.count == 0 || interval < stats.minimum) stats.minimum = interval;
+        if (stats.count == 0 || interval > stats.maximum) stats.maximum = interval;
+        stats.count++;
+        stats.total += interval;
+        if (late > stats.worst_late) stats.worst_late = late;
+        if (late > bound)
+          ptg_log::error($sformatf("%s: cancel %0d left in cycle %0d, %0d cycles after first cancel + 8k (bound %0d)",
+                                   label, k, departure, late, bound));
+        if (strict && departure - longint'(CancelSpacing * k) - clock > bound)
+          ptg_log::error($sformatf("%s: cancel %0d left in cycle %0d, %0d cycles after the pass clock + 8k (bound %0d)",
+                                   label, k, departure, departure - longint'(CancelSpacing * k) - clock, bound));
+      end
+      return stats;
+    endfunction
+
+    function void print_spacing(interval_stats_t stats, string label);
+      if (stats.count == 0) begin
+        $display("%s: fewer than two cancels, no interval", label);
+        return;
+      end
+      $display("%s: %0d intervals between cancels, minimum %0d, maximum %0d, mean %0.3f cycles, latest cancel %0d cycles after first cancel + 8k, first cancel %0d cycles behind the pass clock of the later ones",
+               label, stats.count, stats.minimum, stats.maximum, real'(stats.total) / stats.count,
+               stats.worst_late, stats.first_lag);
+    endfunction
+
+    // the pass starts no earlier than w + 36 and after every message with c0 <= w + 3 has left
+    function void check_pass_start(longint write, int first_seen, string label);
+      longint first;
+      if (first_seen >= monitor.seen.size()) return;
+      first = monitor.seen[first_seen].first();
+      $display("%s: kill written in cycle %0d, first cancel left at w + %0d", label, write, first - write);
+      if (first < write + PassStartDelay)
+        ptg_log::error($sformatf("%s: first cancel left in cycle %0d, kill written in %0d", label, first, write));
+      foreach (sb.departed[i])
+        if (sb.departed[i].c0 <= write + PassDrainOffset && sb.departed[i].last_departure >= first)
+          ptg_log::error($sformatf("%s: message with c0 %0d left in cycle %0d, after the first cancel in %0d (kill written in %0d)",
+                                   label, sb.departed[i].c0, sb.departed[i].last_departure, first, write));
+    endfunction
+
+    function longint departure_of(longint c0);
+      foreach (sb.departed[i]) if (sb.departed[i].c0 == c0) return sb.departed[i].last_departure;
+      return -1;
+    endfunction
+
+    function int seen_index_of(int session, bit [63:0] clordid, int first_seen, int skip = 0);
+      for (int i = first_seen; i < monitor.seen.size(); i++) begin
+        if (monitor.seen[i].session != session) continue;
+        if (key_of(monitor.seen[i]) == clordid) begin
+          if (skip == 0) return i;
+          skip--;
+        end
+      end
+      return -1;
+    endfunction
+
+    // client order ID of a seen cancel
+    function bit [63:0] key_of(ptg_seen_cancel s);
+      ptg_message m = new();
+      version_t image = model.tables.host_entry(TableCancelImage, layout_of(s.session), LongintMax, 1'b1);
+      template_t t = traffic.template_at(TableOrderTemplate, int'(image.image[ImageTemplateBit+:4]));
+      foreach (s.bytes[i]) m.bytes.push_back(s.bytes[i]);
+      return ptg_model::read_field(m, int'(t.fields[FIELD_CLORDID].offset),
+                                   int'(t.fields[FIELD_CLORDID].width_m1) + 1,
+                                   t.fields[FIELD_CLORDID].big_endian);
+    endfunction
+
+    task check_cancel_counters();
+      for (int r = 0; r < NUM_REASONS; r++)
+        reg_check(RegVerdictCount + 12'(4 * r), model.verdict_count[r], $sformatf("VERDICT_COUNT[%0d]", r));
+      reg_check(RegReportsInvalid, model.reports_invalid, "REPORTS_INVALID");
+      reg_check(RegReportsUnknown, model.reports_unknown, "REPORTS_UNKNOWN");
+      for (int k = 0; k < NUM_REPORT_KINDS; k++)
+        reg_check(RegReportsByKind + 12'(4 * k), model.reports_by_kind[k],
+                  $sformatf("REPORTS_BY_KIND[%0d]", k));
+      reg_check(RegParityCount, model.parity_count, "PARITY_COUNT");
+      reg_check(RegParityLog, model.parity_log(), "PARITY_LOG");
+      reg_check(RegCancelsGenerated, cancel_model.cancels_generated, "CANCELS_GENERATED");
+    endtask
+
+    // pass bits, PASS_DONE and irq
+    task check_pass_registers(input bit expect_done);
+      if (expect_done) model.irq_status[IrqPassDone] = 1'b1;
+      reg_check(RegKillStatus, cancel_model.kill_status_idle(vif.cycle), "KILL_STATUS after the passes");
+      reg_check(RegIrqStatus, {29'b0, model.irq_status}, "IRQ_STATUS after the passes");
+      if (vif.irq !== |(model.irq_status & model.irq_mask))
+        ptg_log::error($sformatf("irq %b after the passes with IRQ_STATUS 0x%0h and IRQ_MASK 0x%0h", vif.irq,
+                                 model.irq_status, model.irq_mask));
+      reg_check(RegCancelsGenerated, cancel_model.cancels_generated, "CANCELS_GENERATED");
+      reg_write(RegIrqStatus, 32'h6);
+      reg_check(RegIrqStatus, {29'b0, model.irq_status}, "IRQ_STATUS after clearing KILL and PASS_DONE");
+      if (vif.irq !== |(model.irq_status & model.irq_mask))
+        ptg_log::error($sformatf("irq %b after clearing PASS_DONE", vif.irq));
+    endtask
+
+    // egress totals per session
+    function void check_egress_totals();
+      int total = 0;
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        int expected = sb.ingress_messages[s] - sb.rejected_messages[s] + monitor.cancels[s];
+        total += monitor.cancels[s];
+        if (monitor.egress_total[s] != expected)
+          ptg_log::error($sformatf("session %0d: %0d messages left on the egress, expected %0d in - %0d rejected + %0d generated cancels",
+                                   s, monitor.egress_total[s], sb.ingress_messages[s],
+                                   sb.rejected_messages[s], monitor.cancels[s]));
+      end
+      if (model.audit_en && monitor.records.size() != monitor.seen.size())
+        ptg_log::error($sformatf("%0d generated cancels but %0d audit records of generated cancels",
+                                 monitor.seen.size(), monitor.records.size()));
+      if (total != int'(cancel_model.cancels_generated))
+        ptg_log::error($sformatf("%0d generated cancels on the egress, the model built %0d", total,
+                                 cancel_model.cancels_generated));
+    endfunction
+
+    // one scope killed with MASS_CANCEL while the book holds still, compared cancel by cancel
+    task quiet_pass(input int scope, input int id, input int bound, input string label,
+                    output ptg_cancel planned[$], output int first_seen,
+                    output interval_stats_t stats);
+      longint accept;
+      longint done;
+      planned.delete();
+      first_seen = monitor.seen.size();
+      exchange.holding = 1'b1;
+      mass_kill(scope, id, 1'b1, accept);
+      check_pending(accept, label);
+      wait_book(accept);
+      cancel_model.plan_pass(scope, id, accept + PassStartDelay, 1'b0, planned);
+      wait_passes(accept, PassLimitBase + CancelSpacing * 4 * planned.size(), done);
+      compare_pass(planned, first_seen, accept, label);
+      check_pass_start(accept, first_seen, label);
+      stats = check_spacing(first_seen, planned.size(), bound, label);
+      print_spacing(stats, label);
+    endtask
+
+    // state read-back, sampled at default sizes
+    task readback_state(input bit lists);
+      words_t data;
+      int slots[$];
+      bit seen_way[int];
+      bit seen_pair[int];
+      int accounts[$];
+      readback_mismatches = 0;
+      entries_read = 0;
+      if (model.num_orders <= 4096) begin
+        if (lists) readback_all(1'b1);
+        else readback_tables();
+        return;
+      end
+      for (int s = 0; s < model.num_orders; s++)
+        if (model.book.store[s].inserted != 0 || model.book.store[s].live) slots.push_back(s);
+      while (slots.size() > 150) slots.delete(rng.below(slots.size()));
+      accounts = account_pool;
+      foreach (extra_accounts[i]) if (i < 64) accounts.push_back(extra_accounts[i]);
+      foreach (accounts[i]) check_entry(TableAccountExposure, accounts[i], ExposureWords, data);
+      foreach (slots[i]) begin
+        book_order_t o = model.book.store[slots[i]];
+        int pair_base = model.book.position_bucket(o.account, o.instrument) * Ways;
+        check_entry(TableOrderStore, slots[i], OrderWords, data);
+        if (lists && o.live) check_entry(TableScopeList, slots[i], LinkWords, data);
+        for (int half = 0; half < 2; half++) begin
+          int base = model.book.way_base(half, model.book.book_bucket(half, o.session, o.clordid));
+          for (int w = 0; w < Ways; w++)
+            if (!seen_way.exists(base + w)) begin
+              seen_way[base+w] = 1'b1;
+              check_entry(TableBookIndex, base + w, IndexWords, data);
+            end
+        end
+        for (int w = 0; w < Ways; w++)
+          if (!seen_pair.exists(pair_base + w)) begin
+            seen_pair[pair_base+w] = 1'b1;
+            check_entry(TablePosition, pair_base + w, PositionWords, data);
+          end
+      end
+      if (lists) begin
+        for (int h = 0; h < NUM_SESSIONS; h++) check_entry(TableScopeList, model.num_orders + h, 1, data);
+        foreach (accounts[i])
+          check_entry(TableScopeList, model.num_orders + NUM_SESSIONS + accounts[i], 1, data);
+      end
+      $display("read back a sample of %0d state entries at default sizes (%0d order slots of %0d used), %0d differ from the model",
+               entries_read, slots.size(), model.num_orders, readback_mismatches);
+      if (model.book.live_orders() != 0)
+        $display("model book holds %0d live orders", model.book.live_orders());
+    endtask
+
+    // read-back without the scope lists
+    task readback_tables();
+      words_t data;
+      readback_mismatches = 0;
+      entries_read = 0;
+      for (int a = 0; a < num_accounts; a++) check_entry(TableAccountExposure, a, ExposureWords, data);
+      for (int i = 0; i < Ways * model.num_position_buckets; i++)
+        check_entry(TablePosition, i, PositionWords, data);
+      for (int s = 0; s < model.num_orders; s++) check_entry(TableOrderStore, s, OrderWords, data);
+      for (int i = 0; i < 2 * Ways * model.num_book_buckets; i++)
+        check_entry(TableBookIndex, i, IndexWords, data);
+      $display("read back %0d entries of the exposure, position, order-store and book-index tables, %0d differ from the model",
+               entries_read, readback_mismatches);
+    endtask
+
+    task finish_cancel_test(input bit lists = 1'b1);
+      exchange_settle();
+      check_egress_totals();
+      check_cancel_counters();
+      $display("%s", exchange.summary());
+      $display("generated cancels %0d, audit records of generated cancels %0d, CANCELS_GENERATED %0d, at most %0d cancels left after the pass bits cleared",
+               monitor.seen.size(), monitor.records.size(), cancel_model.cancels_generated, late_cancels);
+      readback_state(lists);
+    endtask
+
+    // DR7 and the kill target with MASS_CANCEL: in-scope orders at c0 = w - 26 to w + 6
+    task test_cancel_window();
+      int latency;
+      int scopes[3] = '{KILL_SESSION, KILL_ACCOUNT, KILL_GLOBAL};
+      int sessions[3] = '{4, 7, 57};
+      configure_cancel();
+      host_write_latency(latency);
+      foreach (scopes[n]) begin
+        int scope = scopes[n];
+        int reached[int];
+        for (int phase = 0; phase < 6; phase++) begin
+          int session = sessions[phase % 3];
+          int account = account_pool[3 + phase % 2];
+          int instrument = instrument_pool[phase % 4];
+          int id = scope == KILL_SESSION ? session : scope == KILL_ACCOUNT ? account : 0;
+          ptg_stimulus window[$];
+          ptg_stimulus resident;
+          ptg_cancel planned[$];
+          int first_seen = monitor.seen.size();
+          longint start;
+          longint accept;
+          longint planned_write;
+          longint done;
+          string label = $sformatf("kill scope %0d phase %0d", scope, phase);
+          interval_stats_t stats;
+
+          // resident orders in and out of the scope
+          for (int i = 0; i < 3; i++) begin
+            int other_session = scope == KILL_SESSION ? session : sessions[rng.below(3)] + 2 * i;
+            int other_account = scope == KILL_ACCOUNT ? account : account_pool[rng.below(8)];
+            send(book_order(other_session, other_account, instrument));
+          end
+          if (scope != KILL_GLOBAL) begin
+            send(book_order(scope == KILL_SESSION ? session + 2 : session,
+                            scope == KILL_ACCOUNT ? account_pool[6] : account, instrument));
+            send(book_order(scope == KILL_SESSION ? session + 4 : session + 2,
+                            scope == KILL_ACCOUNT ? account_pool[7] : account_pool[1], instrument));
+          end
+          resident = book_order(session, account, instrument, SideBuy);
+          send(resident);
+          settle_book();
+
+          // in-scope orders every six cycles around the write
+          start = vif.cycle + 40;
+          planned_write = start + latency;
+          for (int d = -26 + phase; d <= 6; d += 6) begin
+            ptg_stimulus s = book_order(session, account, instrument);
+            s.expect_reason = -1;
+            s.start_cycle = planned_write + d;
+            s.label = $sformatf("%s, order at w %s %0d", label, d < 0 ? "-" : "+", d < 0 ? -d : d);
+            orders.queue.push_back(s);
+            window.push_back(s);
+          end
+          exchange.holding = 1'b1;
+          later_accept = -1;
+          fork
+            mass_kill_later(scope, id, start);
+          join_none
+          foreach (window[i]) begin
+            int achieved;
+            while (window[i].c0 < 0) @(posedge vif.clk);
+            achieved = int'(window[i].c0 - planned_write);
+            window[i].expect_reason = achieved >= KillDelay ? REASON_KILLED : REASON_NONE;
+            reached[achieved] = 1;
+          end
+          while (later_accept < 0) @(posedge vif.clk);
+          accept = later_accept;
+          if (accept != planned_write)
+            ptg_log::error($sformatf("%s: kill write accepted in cycle %0d, planned for %0d", label,
+                                     accept, planned_write));
+          check_pending(accept, label);
+
+          // cancels and reports of the killed scope still pass
+          if (phase < 2) begin
+            ptg_stimulus cancel = make_order(session, ORDER_CANCEL, account, instrument, SideBuy,
+                                             64'd1, order_ticks(session, instrument),
+                                             clordid_of(resident));
+            send(expecting(cancel, REASON_NONE, "cancel of a resident order in the killed scope"));
+            if (layout_of(session) != FullLayout)
+              send_report(report_for(session, REPORT_NEW_ACK, clordid_of(resident)));
+          end
+          wait_book(accept);
+          cancel_model.plan_pass(scope, id, accept + PassStartDelay, 1'b0, planned);
+          wait_passes(accept, PassLimitBase + CancelSpacing * 4 * planned.size(), done);
+          compare_pass(planned, first_seen, accept, label);
+          check_pass_start(accept, first_seen, label);
+          stats = check_spacing(first_seen, planned.size(), 48 / BEAT_BYTES - 1, label);
+          print_spacing(stats, label);
+
+          // every released window order has its cancel, and it leaves after the order
+          foreach (window[i])
+            if (window[i].c0 - accept <= PassDrainOffset) begin
+              int at = seen_index_of(session, clordid_of(window[i]), first_seen);
+              longint left = departure_of(window[i].c0);
+              if (at < 0)
+                ptg_log::error($sformatf("%s: no cancel for the order with c0 at w + %0d", label,
+                                         window[i].c0 - accept));
+              else if (seen_index_of(session, clordid_of(window[i]), first_seen, 1) >= 0)
+                ptg_log::error($sformatf("%s: two cancels for the order with c0 at w + %0d", label,
+                                         window[i].c0 - accept));
+              else if (left < 0 || monitor.seen[at].first() <= left)
+                ptg_log::error($sformatf("%s: cancel for the order with c0 at w + %0d left in cycle %0d, the order in %0d",
+                                         label, window[i].c0 - accept, monitor.seen[at].first(), left));
+            end
+          check_pass_registers(1'b1);
+          exchange_settle();
+          kill_write(scope, id, 1'b0, done);
+          settle_book();
+        end
+        for (int d = -26; d <= 6; d++)
+          if (!reached.exists(d))
+            ptg_log::error($sformatf("kill scope %0d: no in-scope order with c0 at w + %0d", scope, d));
+        $display("kill scope %0d: in-scope orders at every c0 from w - 26 to w + 6", scope);
+      end
+      finish_cancel_test();
+    endtask
+
+    function bit [63:0] clordid_of(ptg_stimulus s);
+      template_t t = order_template(s.session, ORDER_NEW);
+      ptg_message m = new();
+      foreach (s.bytes[i]) m.bytes.push_back(s.bytes[i]);
+      return ptg_model::read_field(m, int'(t.fields[FIELD_CLORDID].offset),
+                                   int'(t.fields[FIELD_CLORDID].width_m1) + 1,
+                                   t.fields[FIELD_CLORDID].big_endian);
+    endfunction
+
+    // 48-byte load outside the pass
+    task load_traffic();
+      int sessions[$];
+      int accounts[$];
+      for (int s = 0; s < NUM_SESSIONS; s += 2) if (s != load_exclude_session) sessions.push_back(s);
+      if (load_only_session >= 0) sessions = '{load_only_session};
+      foreach (account_pool[i]) if (account_pool[i] != load_exclude_account) accounts.push_back(account_pool[i]);
+      while (load_running) begin
+        ptg_stimulus s = book_order(sessions[rng.below(sessions.size())],
+                                    accounts[rng.below(accounts.size())], instrument_pool[rng.below(4)],
+                                    SideBuy);
+        s.expect_reason = -1;
+        send(s, 8);
+        load_sent++;
+      end
+    endtask
+
+    task start_load(input int session, input int account, input int only = -1);
+      load_only_session = only;
+      load_exclude_session = session;
+      load_exclude_account = account;
+      load_running = 1'b1;
+      exchange_fill = 1'b1;
+      fork
+        load_traffic();
+      join_none
+      repeat (200) @(posedge vif.clk);
+    endtask
+
+    task stop_load();
+      load_running = 1'b0;
+      exchange_fill = 1'b0;
+      while (orders.busy()) @(posedge vif.clk);
+    endtask
+
+    // the kill target of mass cancel: scoped and global passes over a large book under load
+    task test_cancel_rate();
+      int scopes[4] = '{KILL_SESSION, KILL_SESSION, KILL_ACCOUNT, KILL_GLOBAL};
+      int session = 4;
+      int second_session = 12;
+      int killed_session = 6;
+      int account;
+      int per_scope = 1500;
+      int others[$];
+      int account_sessions[$] = '{9, 11, 58};
+      int other_accounts[$];
+      configure_cancel();
+      account = account_pool[5];
+      foreach (account_pool[i]) if (account_pool[i] != account) other_accounts.push_back(account_pool[i]);
+      for (int s = 1; s < NUM_SESSIONS; s += 2) if (s != 9 && s != 11) others.push_back(s);
+      fill_book('{session}, other_accounts, per_scope);
+      fill_book('{second_session}, other_accounts, per_scope * 2 / 3);
+      fill_book(account_sessions, '{account}, per_scope);
+      fill_book(others, other_accounts, per_scope / 3);
+      settle_book();
+      exchange_settle();
+      $display("book before the passes: %0d live orders", model.book.live_orders());
+      foreach (scopes[n]) begin
+        int scope = scopes[n];
+        int id = scope == KILL_SESSION ? (n == 0 ? session : second_session) :
+            scope == KILL_ACCOUNT ? account : 0;
+        ptg_cancel planned[$];
+        int first_seen;
+        int sent_before;
+        int released_before = sb.reasons[REASON_NONE];
+        longint done;
+        string label = n == 0 ? "session pass, released load" :
+            n == 1 ? "session pass, load of killed orders at the full ingress rate" :
+            scope == KILL_ACCOUNT ? "account pass, released load" : "global pass, load of killed orders";
+        interval_stats_t stats;
+        // the second session pass runs beside orders of a killed session, which leave no egress
+        // beat and so keep the ingress at one order every six cycles
+        if (n == 1) kill_write(KILL_SESSION, killed_session, 1'b1, done);
+        start_load(scope == KILL_SESSION ? id : -1, scope == KILL_ACCOUNT ? account : -1,
+                   n == 1 ? killed_session : -1);
+        sent_before = load_sent;
+        fork
+          begin
+            bit [31:0] status;
+            repeat (PassStartDelay + 40) @(posedge vif.clk);
+            reg_read(RegKillStatus, status);
+            if (status[KillStatusPending:KillStatusActive] == 0)
+              ptg_log::error($sformatf("%s: KILL_STATUS 0x%08h shows no pass shortly after the write",
+                                       label, status));
+          end
+        join_none
+        // 48-byte orders, so a due cancel waits at most for the five further beats of one
+        quiet_pass(scope, id, 48 / BEAT_BYTES - 1, label, planned, first_seen, stats);
+        stop_load();
+        $display("%s: %0d cancels over a book of %0d orders in scope, %0d load orders sent during the pass, %0d released in all so far",
+                 label, planned.size(), planned.size(), load_sent - sent_before,
+                 sb.reasons[REASON_NONE] - released_before);
+        check_pass_registers(1'b1);
+        exchange_settle();
+        kill_write(scope, id, 1'b0, done);
+        if (n == 1) kill_write(KILL_SESSION, killed_session, 1'b0, done);
+        settle_book();
+      end
+      finish_cancel_test();
+    endtask
+
+    // DR4: fills and cancel confirms that delete orders around the walker's cursor
+    task test_cancel_cursor();
+      int session = 4;
+      ptg_cancel planned[$];
+      int first_seen;
+      longint accept;
+      longint done;
+      longint origin;
+      bit optional[int];
+      int offsets[int];
+      string kept = "";
+      string skipped = "";
+      int targets[$];
+      int deleted = 0;
+      int taken = 0;
+      int j = 0;
+      configure_cancel();
+      fill_book('{session}, account_pool, 600);
+      fill_book('{6, 8, 10}, account_pool, 100);
+      settle_book();
+      exchange_settle();
+
+      first_seen = monitor.seen.size();
+      exchange.holding = 1'b1;
+      mass_kill(KILL_SESSION, session, 1'b1, accept);
+      wait_book(accept);
+      cancel_model.plan_pass(KILL_SESSION, session, accept + PassStartDelay, 1'b0, planned);
+      // the walker runs about a hundred cycles ahead of the egress, so the reports aim at the pass
+      // clock that the first twenty cancels show, from 140 to 60 cycles before a cancel is due
+      wait_first_cancel(first_seen + 19, PassLimitBase);
+      origin = monitor.seen.size() > first_seen + 19 ? clock_bound(first_seen, 20) : vif.cycle;
+      for (int k = 30; k < planned.size() - 10; k += 20) targets.push_back(k);
+      foreach (targets[n]) begin
+        int k = targets[n];
+        ptg_cancel c = planned[k];
+        int offset = -140 + (n * 3) % 81;
+        int kind = n % 2 == 0 ? REPORT_FILL : REPORT_CANCEL;
+        exchange_report_t r;
+        ptg_stimulus s;
+        order_key_t key = order_key(c.session, c.clordid);
+        r = '{0, c.session, c.clordid, kind, 64'(c.quantity), 1'b0};
+        s = exchange.build(r);
+        s.start_cycle = origin + CancelSpacing * k + offset - ReportReady - 5;
+        s.label = $sformatf("report kind %0d for cancel %0d of the pass, offset %0d", kind, k, offset);
+        if (exchange.orders.exists(key)) exchange.orders[key].live = 1'b0;
+        while (vif.cycle + 20 < s.start_cycle) @(posedge vif.clk);
+        reports.queue.push_back(s);
+        optional[k] = 1'b1;
+        offsets[k] = offset;
+        deleted++;
+      end
+      wait_passes(accept, PassLimitBase + CancelSpacing * 4 * planned.size(), done);
+
+      // the cancels are the planned ones in order, each deleted order with at most one
+      for (int i = 0; i < planned.size(); i++) begin
+        if (first_seen + j < monitor.seen.size() && monitor.seen[first_seen+j].session == planned[i].session &&
+            key_of(monitor.seen[first_seen+j]) == planned[i].clordid) begin
+          compare_cancel(planned[i], first_seen + j, accept, "cursor pass");
+          if (optional.exists(i)) begin
+            taken++;
+            kept = {kept, $sformatf(" %0d", offsets[i])};
+          end
+          j++;
+        end else if (!optional.exists(i)) begin
+          ptg_log::error($sformatf("cursor pass: no cancel for %s", planned[i].describe()));
+        end else begin
+          skipped = {skipped, $sformatf(" %0d", offsets[i])};
+        end
+      end
+      if (first_seen + j != monitor.seen.size())
+        ptg_log::error($sformatf("cursor pass: %0d cancels beyond the planned ones",
+                                 monitor.seen.size() - first_seen - j));
+      cancel_model.cancels_generated -= 32'(deleted - taken);
+      $display("cursor pass: %0d cancels planned, %0d orders deleted during the pass, %0d of them cancelled before the delete",
+               planned.size(), deleted, taken);
+      $display("cursor pass: delete commit relative to the pass clock + 8k, with a cancel:%s; without:%s",
+               kept, skipped);
+      print_spacing(check_spacing(first_seen, monitor.seen.size() - first_seen, MAX_MSG_BEATS - 1,
+                                  "cursor pass"), "cursor pass");
+      check_pass_start(accept, first_seen, "cursor pass");
+      check_pass_registers(1'b1);
+      exchange_settle();
+      kill_write(KILL_SESSION, session, 1'b0, done);
+      settle_book();
+      finish_cancel_test();
+    endtask
+
+    // R1: sessions of every layout, partial fills and pending replaces, one global pass
+    task test_cancel_layouts();
+      int sessions[$] = '{0, 2, 4, 1, 3, 5, 56, 57, 58, 59};
+      ptg_cancel planned[$];
+      int first_seen;
+      int parsed_before;
+      int unparsed_before;
+      interval_stats_t stats;
+      longint done;
+      configure_cancel();
+      foreach (sessions[i])
+        for (int n = 0; n < 8; n++) begin
+          int instrument = instrument_pool[rng.below(4)];
+          ptg_stimulus s = book_order(sessions[i], account_pool[rng.below(8)], instrument);
+          if (rng.chance(30))
+            s = expecting(make_order(sessions[i], ORDER_NEW, account_pool[rng.below(8)], instrument,
+                                     SideShort, 64'(rng.range(100000, 4000000)),
+                                     order_ticks(sessions[i], instrument), new_clordid(sessions[i])),
+                          REASON_NONE);
+          send(s);
+        end
+      settle_book();
+      exchange_settle();
+
+      // partial fills on every layout, and replaces left pending where a template exists
+      for (int n = 0; n < 12; n++) begin
+        int slot = live_slot();
+        book_order_t o;
+        bit [63:0] fill;
+        order_key_t key;
+        if (slot < 0) continue;
+        o = model.book.store[slot];
+        key = order_key(o.session, o.clordid);
+        if (layout_of(o.session) == FullLayout || o.open_quantity < 2) continue;
+        fill = 64'(rng.range(1, int'(o.open_quantity) - 1));
+        if (exchange.orders.exists(key)) exchange.orders[key].leaves -= fill;
+        send_report(report_for(o.session, REPORT_FILL, o.clordid, fill));
+      end
+      settle_book();
+      exchange.holding = 1'b1;
+      for (int n = 0; n < 8; n++) begin
+        int slot = live_slot();
+        book_order_t o;
+        if (slot < 0) continue;
+        o = model.book.store[slot];
+        if (layout_of(o.session) == FullLayout || o.pending) continue;
+        send(expecting(make_order(o.session, ORDER_REPLACE, o.account, o.instrument, o.side,
+                                  64'(rng.range(1, 3000)), order_ticks(o.session, o.instrument),
+                                  o.clordid), REASON_NONE, "replace left pending over the pass"));
+      end
+      settle_book();
+
+      parsed_before = exchange.parsed[ORDER_CANCEL];
+      unparsed_before = exchange.unparsed;
+      quiet_pass(KILL_GLOBAL, 0, MAX_MSG_BEATS - 1, "global pass over every layout", planned, first_seen,
+                 stats);
+      check_pass_registers(1'b1);
+      if (exchange.parsed[ORDER_CANCEL] - parsed_before != planned.size() ||
+          exchange.unparsed != unparsed_before)
+        ptg_log::error($sformatf("exchange parsed %0d cancels (%0d unparsed) of %0d generated",
+                                 exchange.parsed[ORDER_CANCEL] - parsed_before,
+                                 exchange.unparsed - unparsed_before, planned.size()));
+      begin
+        int per_layout[4] = '{0, 0, 0, 0};
+        foreach (planned[i]) per_layout[planned[i].layout]++;
+        $display("generated cancels per layout: %0d, %0d, %0d, %0d", per_layout[0], per_layout[1],
+                 per_layout[2], per_layout[3]);
+      end
+      exchange_settle();
+      kill_write(KILL_GLOBAL, 0, 1'b0, done);
+      settle_book();
+      if (model.book.live_orders() != 0)
+        ptg_log::error($sformatf("%0d orders still live after the exchange confirmed every cancel",
+                                 model.book.live_orders()));
+      finish_cancel_test();
+    endtask
+
+    // R2: the parity of a session link inverted while the pass walks the list
+    task test_cancel_list_parity();
+      int session = 6;
+      int account;
+      ptg_cancel planned[$];
+      ptg_cancel scanned[$];
+      int slots[$];
+      int first_seen;
+      int flip_at;
+      int flip_slot;
+      longint accept;
+      longint done;
+      bit [31:0] log_value;
+      bit [31:0] count_value;
+      configure_cancel();
+      account = account_pool[7];
+      fill_book('{session}, account_pool, 120);
+      fill_book('{8, 10, 57}, '{account}, 60);
+      fill_book('{12, 14}, account_pool, 40);
+      settle_book();
+      exchange_settle();
+      reg_write(RegParityLog, 32'h0);
+
+      first_seen = monitor.seen.size();
+      exchange.holding = 1'b1;
+      mass_kill(KILL_SESSION, session, 1'b1, accept);
+      wait_book(accept);
+      cancel_model.visit_order(KILL_SESSION, session, 1'b0, slots);
+      flip_at = slots.size() / 2;
+      flip_slot = slots[flip_at];
+      wait_first_cancel(first_seen, PassLimitBase);
+      monitor.flip_word = LinkSessionNext;
+      monitor.flip_slot = flip_slot;
+      while (monitor.flip_slot >= 0) @(posedge vif.clk);
+      wait_passes(accept, PassLimitBase + CancelSpacing * 8 * slots.size(), done);
+
+      // a prefix of the list, then the scan of every in-scope slot
+      begin
+        int got = monitor.seen.size() - first_seen;
+        int matched = -1;
+        string reading = "";
+        cancel_model.visit_order(KILL_SESSION, session, 1'b1, slots);
+        for (int prefix = 0; prefix <= flip_at + 1 && matched < 0; prefix++) begin
+          int list_slots[$];
+          int variants[2][$];
+          int head[$];
+          cancel_model.visit_order(KILL_SESSION, session, 1'b0, list_slots);
+          for (int i = 0; i < prefix && i < list_slots.size(); i++) head.push_back(list_slots[i]);
+          variants[0] = head;
+          variants[1] = head;
+          foreach (slots[i]) begin
+            variants[0].push_back(slots[i]);
+            if (!in_list(slots[i], head)) variants[1].push_back(slots[i]);
+          end
+          for (int v = 1; v < 2 && matched < 0; v++) begin
+            bit same = variants[v].size() == got;
+            for (int i = 0; i < got && same; i++)
+              same = key_of(monitor.seen[first_seen+i]) == model.book.store[variants[v][i]].clordid &&
+                  monitor.seen[first_seen+i].session == model.book.store[variants[v][i]].session;
+            if (same) begin
+              matched = prefix;
+              reading = "the in-scope slots not yet cancelled";
+              foreach (variants[v][i]) begin
+                ptg_cancel c = cancel_model.build(variants[v][i], accept + PassStartDelay);
+                compare_cancel(c, first_seen + i, accept, "pass with a list parity error");
+                cancel_model.cancels_generated++;
+              end
+            end
+          end
+        end
+        if (matched < 0)
+          ptg_log::error($sformatf("pass with a list parity error: %0d cancels are not the list up to slot %0d followed by a scan of the %0d in-scope slots that skips the cancelled ones",
+                                   got, flip_slot, slots.size()));
+        else
+          $display("pass with a list parity error at list place %0d (slot %0d): %0d cancels from the list, then a scan of %s",
+                   flip_at, flip_slot, matched, reading);
+      end
+
+      // the event is logged as table 13, and later passes scan the order store
+      reg_read(RegParityLog, log_value);
+      reg_read(RegParityCount, count_value);
+      if (log_value != {1'b1, 2'b00, 5'(TableScopeList), 4'h0, 20'(flip_slot)})
+        ptg_log::error($sformatf("PARITY_LOG 0x%08h after a session link parity error in slot %0d",
+                                 log_value, flip_slot));
+      if (count_value == 0) ptg_log::error("PARITY_COUNT 0 after a list parity error");
+      $display("PARITY_LOG 0x%08h, PARITY_COUNT %0d after the list parity error", log_value, count_value);
+      model.parity_event(TableScopeList, flip_slot);
+      model.parity_count = count_value;
+      check_pass_registers(1'b1);
+
+      // the confirms unlink the order whose link is bad, so the lists are untrusted from here on
+      exchange_settle();
+      reg_read(RegParityCount, count_value);
+      model.parity_count = count_value;
+      first_seen = monitor.seen.size();
+      begin
+        longint account_accept;
+        mass_kill(KILL_ACCOUNT, account, 1'b1, account_accept);
+        wait_book(account_accept);
+        cancel_model.plan_pass(KILL_ACCOUNT, account, account_accept + PassStartDelay, 1'b1, scanned);
+        wait_passes(account_accept, PassLimitBase + CancelSpacing * 4 * scanned.size(), done);
+        compare_pass(scanned, first_seen, account_accept, "account pass after the lists became untrusted");
+      end
+      reg_read(RegParityCount, count_value);
+      model.parity_count = count_value;
+      check_pass_registers(1'b1);
+      exchange_settle();
+      kill_write(KILL_SESSION, session, 1'b0, done);
+      kill_write(KILL_ACCOUNT, account, 1'b0, done);
+      settle_book();
+      reg_read(RegParityCount, count_value);
+      model.parity_count = count_value;
+      $display("scope lists not read back: the inverted link keeps its bad parity and every host read of it is a parity event");
+      finish_cancel_test(1'b0);
+    endtask
+
+    // R4: thousands of account kills with MASS_CANCEL while a long global pass runs
+    task test_cancel_requests();
+      int accounts[$];
+      int killed[$];
+      pass_request_t pending[$];
+      ptg_cancel planned[$];
+      ptg_host_request requests[$];
+      int first_seen;
+      longint accept;
+      longint done;
+      bit [31:0] status;
+      int kills = 3000;
+      int global_count;
+      configure_cancel();
+      add_accounts(96);
+      accounts = account_pool;
+      foreach (extra_accounts[i]) accounts.push_back(extra_accounts[i]);
+      begin
+        int sessions[$];
+        for (int s = 0; s < NUM_SESSIONS; s++) sessions.push_back(s);
+        fill_book(sessions, accounts, 3000);
+      end
+      settle_book();
+      exchange_settle();
+
+      first_seen = monitor.seen.size();
+      exchange.holding = 1'b1;
+      mass_kill(KILL_GLOBAL, 0, 1'b1, accept);
+      wait_book(accept);
+      cancel_model.plan_pass(KILL_GLOBAL, 0, accept + PassStartDelay, 1'b0, planned);
+      global_count = planned.size();
+
+      // account kills back to back, some accounts more than once, and three session kills out
+      // of order among them
+      for (int i = 0; i < kills; i++) begin
+        ptg_host_request request = new();
+        int id = i < accounts.size() ? accounts[i] : rng.below(num_accounts);
+        int scope = KILL_ACCOUNT;
+        if (i >= accounts.size() && rng.chance(15)) id = killed[rng.below(killed.size())];
+        if (i == 300 || i == 600 || i == 900) begin
+          scope = KILL_SESSION;
+          id = i == 300 ? 9 : i == 600 ? 2 : 5;
+        end
+        request.write = 1'b1;
+        request.address = RegKillControl;
+        request.data = {16'(id), 12'b0, 1'b1, 2'(scope), 1'b1};
+        request.strobe = 4'hf;
+        host.writes.push_back(request);
+        requests.push_back(request);
+        if (scope == KILL_ACCOUNT) killed.push_back(id);
+      end
+      while (!requests[requests.size()-1].done) @(posedge vif.clk);
+      reg_read(RegKillStatus, status);
+      $display("after %0d account kill writes in cycles %0d to %0d: KILL_STATUS 0x%08h", kills,
+               requests[0].accept, requests[requests.size()-1].accept, status);
+      if (status[KillStatusActive] != 1'b1 || status[KillStatusPending] != 1'b1)
+        ptg_log::error($sformatf("KILL_STATUS 0x%08h after the account kills, expected a pass active and passes pending",
+                                 status));
+      foreach (requests[i]) begin
+        if (requests[i].response != RespOkay)
+          ptg_log::error($sformatf("account kill write %0d answered %0d", i, requests[i].response));
+        if (cancel_model.kill_write(requests[i].accept, requests[i].data)) pending.push_back(cancel_model.requests[$]);
+      end
+
+      // the session passes and then the account passes follow the global one by number, over
+      // the same book
+      ptg_cancel_model::service_order(pending);
+      foreach (pending[i])
+        cancel_model.plan_pass(pending[i].scope, pending[i].id,
+                               requests[requests.size()-1].accept + PassStartDelay, 1'b0, planned);
+      wait_passes(accept, PassLimitBase + CancelSpacing * 4 * planned.size() + 200 * pending.size(), done);
+      compare_pass(planned, first_seen, accept, "global pass, session passes and account passes");
+      print_runs(first_seen + global_count, planned.size() - global_count, 24,
+                 "passes after the global one as seen on the egress");
+      begin
+        string text = "";
+        for (int i = 0; i < pending.size() && i < 8; i++)
+          text = {text, $sformatf(" %s %0d,", pending[i].scope == KILL_SESSION ? "session" : "account",
+                                  pending[i].id)};
+        $display("passes after the global one in the model's service order:%s ...", text);
+      end
+      // the order above holds only if every request was pending when the global pass ended
+      if (monitor.seen.size() > first_seen + global_count &&
+          monitor.seen[first_seen+global_count].first() <= requests[requests.size()-1].accept)
+        ptg_log::error($sformatf("the first pass after the global one left a cancel in cycle %0d, before the last kill write in %0d",
+                                 monitor.seen[first_seen+global_count].first(),
+                                 requests[requests.size()-1].accept));
+      $display("%0d kill writes (three of them for sessions), %0d passes after the global one, %0d cancels",
+               kills, pending.size(), planned.size());
+      check_pass_registers(1'b1);
+      exchange_settle();
+      kill_write(KILL_GLOBAL, 0, 1'b0, done);
+      settle_book();
+      if (model.book.live_orders() != 0)
+        ptg_log::error($sformatf("%0d orders still live after the exchange confirmed every cancel",
+                                 model.book.live_orders()));
+      finish_cancel_test();
+    endtask
+
+    // R6: cancels due at pass start + 8k, overdue ones back to back after egress stalls
+    task test_cancel_egress();
+      int sessions[2] = '{8, 57};
+      configure_cancel();
+      fill_book('{8}, account_pool, 200);
+      fill_book('{57}, account_pool, 150);
+      settle_book();
+      exchange_settle();
+      monitor.keep_ready = 1'b1;
+      foreach (sessions[n]) begin
+        ptg_cancel planned[$];
+        int first_seen = monitor.seen.size();
+        longint accept;
+        longint done;
+        longint origin;
+        longint last;
+        int checked = 0;
+        string label = $sformatf("session %0d pass, %s", sessions[n], n == 0 ? "egress always ready" :
+                                 "egress stalls");
+        exchange.holding = 1'b1;
+        mass_kill(KILL_SESSION, sessions[n], 1'b1, accept);
+        wait_book(accept);
+        cancel_model.plan_pass(KILL_SESSION, sessions[n], accept + PassStartDelay, 1'b0, planned);
+        if (n == 1) begin
+          wait_first_cancel(first_seen, PassLimitBase);
+          repeat (100) @(posedge vif.clk);
+          egress.ready_percent = 0;
+          repeat (60) @(posedge vif.clk);
+          egress.ready_percent = 100;
+          repeat (200) @(posedge vif.clk);
+          egress.ready_percent = 50;
+          repeat (150) @(posedge vif.clk);
+          egress.ready_percent = 0;
+          repeat (9) @(posedge vif.clk);
+          egress.ready_percent = 100;
+        end
+        wait_passes(accept, PassLimitBase + CancelSpacing * 4 * planned.size(), done);
+        compare_pass(planned, first_seen, accept, label);
+        check_pass_start(accept, first_seen, label);
+
+        // every beat against the egress rule and the pass clock
+        if (monitor.seen.size() > first_seen) begin
+          origin = clock_bound(first_seen, monitor.seen.size() - first_seen);
+          last = origin - 1;
+          for (int k = 0; first_seen + k < monitor.seen.size(); k++) begin
+            ptg_seen_cancel s = monitor.seen[first_seen+k];
+            foreach (s.departures[b]) begin
+              longint presented = b == 0 ? origin + longint'(CancelSpacing * k) : last + 1;
+              longint leave;
+              if (b == 0 && last + 1 > presented) presented = last + 1;
+              leave = presented;
+              while (monitor.ready_log.exists(leave) && !monitor.ready_log[leave]) leave++;
+              if (b == 0 && s.present != presented)
+                ptg_log::error($sformatf("%s: cancel %0d presented in cycle %0d, expected %0d", label, k,
+                                         s.present, presented));
+              if (s.departures[b] != leave)
+                ptg_log::error($sformatf("%s: beat %0d of cancel %0d left in cycle %0d, expected %0d",
+                                         label, b, k, s.departures[b], leave));
+              last = s.departures[b];
+              checked++;
+            end
+          end
+        end
+        $display("%s: %0d cancels, %0d beats checked against due cycles from cycle %0d and back-to-back departure",
+                 label, monitor.seen.size() - first_seen, checked, origin);
+        if (n == 0)
+          print_spacing(check_spacing(first_seen, monitor.seen.size() - first_seen, 0, label, 1'b1), label);
+        check_pass_registers(1'b1);
+        exchange_settle();
+        kill_write(KILL_SESSION, sessions[n], 1'b0, done);
+        settle_book();
+      end
+      monitor.keep_ready = 1'b0;
+      finish_cancel_test();
+    endtask
+
+    // with MASS_CANCEL_EN = 0 the kill alone takes effect
+    task test_cancel_features_off();
+      int session = 4;
+      int account;
+      int instrument;
+      int latency;
+      int scopes[3] = '{KILL_SESSION, KILL_ACCOUNT, KILL_GLOBAL};
+      configure(1'b1, 1'b0);
+      account = account_pool[3];
+      instrument = instrument_pool[1];
+      host_write_latency(latency);
+      reg_write(RegIrqMask, 32'h1 << IrqPassDone);
+      fill_book('{session}, '{account}, 20);
+      settle();
+      foreach (scopes[n]) begin
+        int scope = scopes[n];
+        int id = scope == KILL_SESSION ? session : scope == KILL_ACCOUNT ? account : 0;
+        longint start = vif.cycle + 20;
+        longint accept;
+        longint clear_accept;
+        bit [31:0] status;
+        ptg_stimulus early = book_order(session, account, instrument);
+        ptg_stimulus late = book_order(session, account, instrument);
+        early.expect_reason = REASON_NONE;
+        early.start_cycle = start + latency + 2;
+        late.expect_reason = REASON_KILLED;
+        late.start_cycle = start + latency + 8;
+        orders.queue.push_back(early);
+        orders.queue.push_back(late);
+        mass_kill(scope, id, 1'b1, accept, start);
+        repeat (600) @(posedge vif.clk);
+        settle();
+        reg_read(RegKillStatus, status);
+        if (status != {31'b0, scope == KILL_GLOBAL})
+          ptg_log::error($sformatf("KILL_STATUS 0x%08h with MASS_CANCEL_EN = 0 after a kill of scope %0d",
+                                   status, scope));
+        reg_check(RegCancelsGenerated, 32'h0, "CANCELS_GENERATED with MASS_CANCEL_EN = 0");
+        reg_check(RegIrqStatus, {29'b0, model.irq_status}, "IRQ_STATUS with MASS_CANCEL_EN = 0");
+        if (model.irq_status[IrqPassDone]) ptg_log::error("model expects PASS_DONE with MASS_CANCEL_EN = 0");
+        if (vif.irq !== 1'b0) ptg_log::error("irq high with only PASS_DONE enabled and MASS_CANCEL_EN = 0");
+        reg_write(RegIrqStatus, 32'h2);
+        kill_write(scope, id, 1'b0, clear_accept);
+        settle();
+      end
+      if (cancel_model.requests.size() != 0)
+        ptg_log::error("the model planned a pass with MASS_CANCEL_EN = 0");
+      check_counters();
+    endtask
+
+    virtual task run_state(input string name, output bit found);
+      found = 1'b1;
+      case (name)
+        "cancel_window": test_cancel_window();
+        "cancel_rate": test_cancel_rate();
+        "cancel_cursor": test_cancel_cursor();
+        "cancel_layouts": test_cancel_layouts();
+        "cancel_list_parity": test_cancel_list_parity();
+        "cancel_requests": test_cancel_requests();
+        "cancel_egress": test_cancel_egress();
+        "cancel_features_off": test_cancel_features_off();
+        default: super.run_state(name, found);
+      endcase
+    endtask
+  endclass
+
+  function automatic ptg_state_tests create_tests(virtual ptg_tb_if vif, ptg_model model,
+                                                  ptg_scoreboard sb, bit [63:0] seed,
+                                                  ptg_cancel_monitor monitor);
+    ptg_cancel_tests tests = new(vif, model, sb, seed, monitor);
+    return tests;
+  endfunction
+
+  function automatic bit owns(string name);
+    return name.len() > 7 && name.substr(0, 6) == "cancel_";
+  endfunction
+
+endpackage
