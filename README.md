@@ -54,12 +54,14 @@ Built and tested:
   `KILLED`, and kills raised by reports that meet a bad state entry.
 - GCRA rate buckets per session (flops) and per account (SRAM) on the time input, the
   order-to-fill ratio window with fill credits, `SESSION_THROTTLE`, `ACCOUNT_THROTTLE` and `RATIO`,
-  all in the commit window with forwarding, and tables 10 and 11 for read-back.
+  all in the commit window with forwarding, and the throttle tables 10 and 11, which the host reads
+  and writes.
 - Mass cancel: one pending-pass bit per scope, a walker that follows the session and account lists
   of live orders (with a scan of the order store after a list parity error), a cancel builder that
   fills each layout's cancel image from its cancel template, cancel insertion at the egress with
   cancel k of a pass due at the pass start + 8k, audit records of generated cancels,
-  `CANCELS_GENERATED`, the pass bits of `KILL_STATUS` and `IRQ_STATUS.PASS_DONE`.
+  `CANCELS_GENERATED`, the pass bits of `KILL_STATUS` and `IRQ_STATUS.PASS_DONE`. While cancels
+  flow, the ingress leaves room for their audit records, so a pass keeps its rate at full load.
 - Verdict merge of the stateless and state checks with a fixed reason priority, release or drop
   at the hold-line output, an egress FIFO bypassed when empty, reject notices and audit records.
 - AXI4-Lite registers, indirect table access to every table including the state tables, shadow
@@ -91,7 +93,8 @@ every optional feature left out), `make elab` (Yosys reads the whole design and 
 combinational loops, undriven or multiply driven nets), the mutation run of the landed units
 (`make mutants`) and `make test` (unit and top-level tests, ending with a line
 `N passed, N failed`). `make book-full` runs the BOOK_FULL measurement alone. `make synth` and
-`make pnr` run the ASAP7 flow and are not part of CI.
+`make pnr` run the ASAP7 flow, and `make sta` times the netlist of `make synth` at the slow corner
+with ideal clocks. None of the three is part of CI.
 
 ## Measured results
 
@@ -102,7 +105,9 @@ combinational loops, undriven or multiply driven nets), the mutation run of the 
 | Reports lost under the same load | none | 0 of 1,296, every counter equal to the model | `make test` (`gate_latency`) |
 | Return to exact latency after an egress stall of 1, 7 or 40 cycles under full load | every later message at 32 | first exact message 65 to 69 cycles after the stall ends, every later one exact | `make test` (`gate_latency_recovery`) |
 | BOOK_FULL rejects among 65,536 new orders with random keys, default sizes | | 0 of 65,536, every verdict equal to the model | `make book-full` (`gate_book_full`) |
-| Planted RTL faults caught | all drawn rows | 28 of 28 must-kill rows: 17 in the stateless units, 7 in exposure, position, scope lists and sequencer, 4 in the book; 2 book rows waived | `make mutants` |
+| Cancel interval of a mass-cancel pass at default sizes, 48-byte orders back to back on the other sessions (all rejected with `KILLED`), reports at full rate | one cancel every 8 cycles | 8.000 cycles mean, 8 minimum and maximum, over 1,024 intervals of a session pass and 2,345 of a global pass, every cancel at exactly the first cancel + 8k | `make test` (`gate_cancel_rate`) |
+| Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
+| Planted RTL faults caught | all drawn rows | 28 of 28 must-kill rows: 17 in the stateless units, 6 in exposure, position and scope lists, 4 in the book, 1 in the kill unit; 2 book rows waived | `make mutants` |
 
 The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
 random multi-session tests (`gate_random_1` to `gate_random_3`, both layouts, random egress
@@ -115,27 +120,39 @@ timing run of the current design exists.
 
 ## Known issues
 
-- The throttles, the ratio window and the mass-cancel path are tested by their unit tests and by
-  the existing top-level tests. Their own top-level tests against the reference model are not yet
-  part of the suite, and the kill and mass-cancel targets are not yet measured.
-- Coverage, formal proofs, `make synth` of the current design and layout (`make pnr`) have not been
-  run. The synthesis figure of the stateless gate no longer describes the design and was dropped.
-- Timing is not closed, because no timing run of the current design exists. Likely critical paths,
-  from reading and from unplaced runs of single units: the verdict encode in c27 that forms
-  `commit.apply`, which selects the C0 inputs of every state unit; the kill unit's 4,096-to-1
-  account multiplexers; the template bank and session selects inside the table access, whose flop
-  tables are read through single select wires (the extractor side is replicated); and the fan-out
-  of the counter clear.
-- State read-back is compared with the model at reduced table sizes only. At default sizes the
-  tests compare verdicts and counters.
-- Parity errors in the book index, the order store, the scope lists and the free list cannot be
-  injected at the ports (injection reaches host-writable tables only). The book and scope-list
-  unit tests force them in the RAM models. A bad free-list entry is covered only by a directed
-  test that is not in the suite.
+- A pass can cancel an order that has not yet left the egress when, during the pass, one kill is
+  cleared and another scope is killed without a mass cancel (review case T3 in the design review).
+  The exchange then rejects that cancel and the order stays live.
+- A report that stops in mid-message and never ends holds the report-side shadow hold, and with it
+  `TABLE_BUSY` of a banked write, until its `tlast` arrives (review case T8). A limit on report
+  gaps would end it.
+- The walker does not check the parity of the order-store entries it reads. A parity error in the
+  walker's own record of cancelled slots reads as "none cancelled", so a scan after a list parity
+  error can cancel such an order twice in one pass, and the error is not logged.
+- A global pass over sessions that each hold one live order takes about 10 cycles per visit (a head
+  read and a next read), so over 64 such sessions it falls about 128 cycles behind its 8-cycle
+  clock. Pass requests of nearby writes are released together, so a request can wait for later
+  writes, and a scope can get one redundant pass.
+- During a pass the ingress slows to what the egress and the audit stream leave (about one
+  48-byte message in 13 cycles at full load), and a cancel image of 57 bytes or more holds
+  released messages back until the pass ends, as the specification states.
+- Timing is measured after synthesis only, without placement, wire delay or a clock tree (`make
+  sta`). Layout (`make pnr`), coverage and formal proofs have not been run.
+- The template and session read selects that the extractors drive into the table access are single
+  wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack, but
+  placement may change that.
+- State read-back is compared with the model at reduced table sizes, and at default sizes for the
+  throttle tables and the tables of the mass-cancel tests. The other default-size tests compare
+  verdicts and counters.
+- Parity errors in the book index, the order store and the free list cannot be injected at the
+  ports (injection reaches host-writable tables only). The book unit test forces them in the RAM
+  models, and the mass-cancel test flips a scope-list link in its RAM model. A bad free-list entry
+  is covered only by a directed test that is not in the suite.
 - The live-count wrap with 65,536 orders on one pair is not tested, and the branch of the race
   rule in which the gate may count a report as unknown is not exercised at the top level.
 - The write queues of the book index, the order store and the free list repeat one structure that a
-  shared module could serve.
+  shared module could serve. `ptg_control.sv` and `ptg_scope_lists.sv` are above the usual split
+  size of about 600 lines of logic.
 - Each 65,536 x 17-bit scope-list link table fills only half of the width of its 2,048 x 39 macros.
 - `book_full_size`, the book unit test at default sizes, runs with the status `known-issue`. Its
   last complete run failed one of the testbench's own stimulus bins (no host read met a bad index
@@ -145,5 +162,3 @@ timing run of the current design exists.
 - Two of the six mutant rows drawn in the book units survived their test and are waived with their
   reasons in the mutant table (the fault loads a queue position that is never read, and an early
   sweep flag that the prefetch count masks). No equivalence proof was run for them.
-- CI runs well past its ten-minute aim. A clean-clone run of `.ci/run` took 13.5 minutes on this
-  8-core machine before the book unit tests joined.
