@@ -107,6 +107,7 @@ with ideal clocks. None of the three is part of CI.
 | BOOK_FULL rejects among 65,536 new orders with random keys, default sizes | | 0 of 65,536, every verdict equal to the model | `make book-full` (`gate_book_full`) |
 | Cancel interval of a mass-cancel pass at default sizes, 48-byte orders back to back on the other sessions (all rejected with `KILLED`), reports at full rate | one cancel every 8 cycles | 8.000 cycles mean, 8 minimum and maximum, over 1,024 intervals of a session pass and 2,345 of a global pass, every cancel at exactly the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
+| Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +439.9 ps, 0 of 197,078 endpoints failing, 0 slew or capacitance violations (1,037,205 cells, 1,008 macros) | `make synth`, `make sta` |
 | Planted RTL faults caught | all drawn rows | 28 of 28 must-kill rows: 17 in the stateless units, 6 in exposure, position and scope lists, 4 in the book, 1 in the kill unit; 2 book rows waived | `make mutants` |
 
 The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
@@ -115,8 +116,11 @@ ready). In the state-core random tests (`gate_state_random_1` to `gate_state_ran
 exchange model answers every released message with acks, partial and full fills, unsolicited
 cancels, rejects and replace replies after random delays, and after each run the account exposure,
 the position table, every order-store slot, the book index and the scope lists read back through
-AXI4-Lite equal the model entry by entry. Timing and layout figures are not measured, because no
-timing run of the current design exists.
+AXI4-Lite equal the model entry by entry. The throttle tests (`gate_throttle_*`, `gate_ratio_*`)
+compare every verdict, notice, audit record and counter with the model and read back every entry of
+tables 10 and 11 after each run. The mass-cancel tests (`gate_cancel_*`) have the exchange model
+confirm every generated cancel and then read the state back, and they check that per session the
+egress equals the ingress minus rejects plus generated cancels.
 
 ## Known issues
 
@@ -138,12 +142,23 @@ timing run of the current design exists.
   released messages back until the pass ends, as the specification states.
 - Timing is measured after synthesis only, without placement, wire delay or a clock tree (`make
   sta`). Layout (`make pnr`), coverage and formal proofs have not been run.
+- CI runs well past its ten-minute aim. On this 8-core machine, shared with a synthesis run,
+  `make lint` and `make elab` took about 8 minutes, `make mutants` about 9 and `make test` about
+  15. The testbenches now build with light C++ optimization, which more than halves the build of a
+  top-level testbench, and that is the only step taken so far.
 - The template and session read selects that the extractors drive into the table access are single
   wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack, but
   placement may change that.
 - State read-back is compared with the model at reduced table sizes, and at default sizes for the
-  throttle tables and the tables of the mass-cancel tests. The other default-size tests compare
-  verdicts and counters.
+  throttle tables and a sample of the book in the mass-cancel tests. The other default-size tests
+  compare verdicts and counters.
+- The set of orders a pass cancels is exact in the tests only because they keep in-scope orders
+  quiet during a pass, since the visit cycle is not visible at the ports. The tests do not cover a
+  parity error in a cancel image, cancel template or session entry during a build, a `COMMIT`
+  during a pass, cancel images of 57 bytes or more, or layout 2 and 3 sessions. Each mass-cancel
+  and throttle test runs one seed. The ingress hold while cancel records need audit room is counted
+  but not predicted by the scoreboard, and `STATUS.SHADOW_HOLD` is checked with a few cycles of
+  tolerance around a held report's ready cycle.
 - Parity errors in the book index, the order store and the free list cannot be injected at the
   ports (injection reaches host-writable tables only). The book unit test forces them in the RAM
   models, and the mass-cancel test flips a scope-list link in its RAM model. A bad free-list entry
