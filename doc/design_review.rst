@@ -288,8 +288,11 @@ Where the fix column names no change, the case stays in the known issues of the 
        visits an order released just before the global kill and cancels it before the order has
        left the egress.
      - medium
-     - None yet. The walker's kill view would have to follow the start rule of every kill write.
-     - None.
+     - The walker counts a kill only once the write or raise that started its current run has
+       been released by the pass-request rule (w + 36 and the drain of every message with c0 <=
+       w + 3), and a clear counts at once.
+     - Kill unit test (``kill_1``, the T3 sequence with an order of c0 = w + 2 still in the
+       egress, and visits checked against a model under a stream of writes).
    * - T4
      - An order under the cursor ends with a replace pending and leaves its lists without being
        deleted. The walker follows its stale link into another list.
@@ -357,3 +360,24 @@ Where the fix column names no change, the case stays in the known issues of the 
      - low
      - ``PRICE`` is the open price in ticks, unscaled, and scope 3 has no effect.
      - Cancel-builder unit tests, ``gate_kill_timing``.
+   * - T16
+     - Kill writes with ``MASS_CANCEL`` arrive every second cycle. Each write restarts the age of
+       the open bank, so no request is released while the writes go on, and a scope requested in
+       two banks gets a second pass.
+     - medium
+     - A request queue of 32 places releases each request in max(r, p + 1), where r is the first
+       cycle it is due and p the release of the request ahead, so it never waits for later
+       writes. A full queue spills into an overflow set released with the rule of its newest
+       request. A pass taken in cycle t serves every request of its scope released by t. The
+       walker chooses from a copy of the pending bits, so releases during the search do not
+       restart it.
+     - Kill unit tests (``kill_1``, ``kill_2``, ``kill_default``: writes every 2 to 10 cycles
+       across scopes with drain stalls that fill the queue, every offer checked against a model).
+   * - T17
+     - A released kill view that enters a set at its release and a clear at once counts the set
+       of a set, clear, set sequence when the first set is released after the clear, before the
+       second set is due.
+     - medium
+     - The view counts only the set that started the current run, and a clear withdraws the
+       earlier sets from the queue and the overflow set.
+     - Kill unit tests (sets and clears of the same scopes in the stream).

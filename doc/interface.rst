@@ -830,8 +830,8 @@ last.
 
 A kill write with ``MASS_CANCEL`` set asks for a pass over its scope. The kill bits take effect at
 once, and the request waits until the messages that the kill does not cover have gone. Every
-accepted ``KILL_CONTROL`` write that sets a kill or has ``MASS_CANCEL`` set, and every kill raised by
-a report, takes a place in a request queue of 32 places, in the order of their cycles. A write and a
+``KILL_CONTROL`` write that takes effect and sets a kill or has ``MASS_CANCEL`` set, and every kill
+raised by a report, takes a place in a request queue of 32 places, in the order of their cycles. A write and a
 raise of the same cycle share one place. A request of cycle w is due in cycle r when r >= w + 36 and
 every order-side message with c0 <= w + 3 was drained before r. The queue releases its oldest
 request in the first cycle in which that request is due and releases at most one request per cycle,
@@ -846,7 +846,8 @@ dropped. A rejected message is dropped when its last beat leaves the hold line, 
 arrived. A message whose last beat never came (a framing fault) is dropped in the first cycle in
 which none of its beats leaves the hold line.
 
-A request that finds the 32 places taken joins the overflow set instead. The overflow set is
+A request of cycle w finds the 32 places taken when 32 earlier requests of the queue are released
+after cycle w + 3, and it then joins the overflow set instead. The overflow set is
 released as a whole in the first cycle in which its newest request is due, so while the queue is
 full every further request delays the release of the overflow requests before it. A released
 overflow set is empty again, and the next request that finds the queue full starts a new one. With
@@ -872,12 +873,11 @@ successor in the list being walked, in the same commit, so the walker never foll
 order that has left its lists. On a parity error in a list link or head, the event is logged and the pass is
 completed by a scan of every order-store slot for live orders in scope.
 
-The walker counts a kill at a visit only when the kill is set and the write or raise that set it
-after it was last clear has been released by the queue or with the overflow set by the cycle of the
-visit. A write that sets
-a kill already set does not change when the kill counts, and a clear counts at once. An order that
-a kill covers at a visit was therefore started no later than w + 3 of that write and has left the
-egress, so a cancel never leaves ahead of the order it cancels.
+The walker counts a kill at a visit in cycle u only when the kill applies to a message with c0 = u
+and the write or raise that set it after it was last clear was released, by the queue or with the
+overflow set, before u. A write that sets a kill already set does not change when the kill counts,
+and a clear counts at once. An order that a kill covers at a visit therefore started no later than
+w + 3 of that write and has left the egress, so a cancel never leaves ahead of the order it cancels.
 
 A cancel is built from the cancel image of the session's ``LAYOUT``: the image bytes up to its
 ``LENGTH``, with every present field of the image's cancel template overwritten by the order's

@@ -43,6 +43,7 @@ rtl/ptg_extractor.sv
 rtl/ptg_lookup.sv
 rtl/ptg_collar.sv
 rtl/ptg_checks.sv
+rtl/ptg_find_first.sv
 rtl/ptg_kill.sv
 rtl/ptg_verdict.sv
 rtl/ptg_egress.sv

@@ -17,6 +17,7 @@ module ptg_kill_chk
     input logic [                        1:0] pass_scope,
     input logic [                       15:0] pass_id,
     input logic                               pass_take,
+    input logic                               pass_active,
     input logic                               pass_pending,
     input logic                               mass_cancel_write,
     input logic [NUM_SESSIONS+NUM_ACCOUNTS:0] ready_scopes
@@ -101,50 +102,84 @@ module ptg_kill_chk
       pass_id
   )));
 
-  // the offer is the first ready scope: global, then sessions, then accounts, each by number
-  logic                    ready_global;
-  logic [NUM_SESSIONS-1:0] ready_session;
-  logic [NUM_ACCOUNTS-1:0] ready_account;
-  logic                    offer_ready;
-  logic                    offer_outranked;
+  // The offer is chosen from the bits of the cycle before the choice, one cycle ahead of a
+  // global or session offer and three ahead of an account offer, and it is still ready.
+  localparam int ChoiceLead = 2;
+  localparam int AccountChoiceLead = 4;
 
-  assign {ready_global, ready_session, ready_account} = ready_scopes;
+  logic [NUM_SESSIONS+NUM_ACCOUNTS:0] ready_history[1:AccountChoiceLead];
 
-  always_comb begin
-    offer_ready = 1'b0;
-    offer_outranked = 1'b0;
-    case (kill_scope_e'(pass_scope))
-      KILL_GLOBAL: offer_ready = ready_global;
-      KILL_SESSION: begin
-        offer_ready = int'(pass_id) < NUM_SESSIONS && ready_session[pass_id[SESSION_WIDTH-1:0]];
-        offer_outranked = ready_global || |(ready_session & ~({NUM_SESSIONS{1'b1}} << pass_id));
-      end
-      KILL_ACCOUNT: begin
-        offer_ready = int'(pass_id) < NUM_ACCOUNTS && ready_account[AccountBits'(pass_id)];
-        offer_outranked = ready_global || |ready_session
-            || |(ready_account & ~({NUM_ACCOUNTS{1'b1}} << pass_id));
-      end
-      default: offer_ready = 1'b0;
-    endcase
+  always_ff @(posedge clk) begin
+    ready_history[1] <= ready_scopes;
+    for (int k = 2; k <= AccountChoiceLead; k++) begin
+      ready_history[k] <= ready_history[k-1];
+    end
   end
 
-  offer_first_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_valid |-> offer_ready
-      && !offer_outranked);
+  // {scope present, scope outranked by another present one}
+  function automatic logic [1:0] scope_rank(input logic [NUM_SESSIONS+NUM_ACCOUNTS:0] scopes,
+                                            input logic [1:0] scope, input logic [15:0] id);
+    logic                    in_global;
+    logic [NUM_SESSIONS-1:0] in_session;
+    logic [NUM_ACCOUNTS-1:0] in_account;
+    {in_global, in_session, in_account} = scopes;
+    case (kill_scope_e'(scope))
+      KILL_GLOBAL: return {in_global, 1'b0};
+      KILL_SESSION:
+      return {
+        int'(id) < NUM_SESSIONS && in_session[id[SESSION_WIDTH-1:0]],
+        in_global || |(in_session & ~({NUM_SESSIONS{1'b1}} << id))
+      };
+      KILL_ACCOUNT:
+      return {
+        int'(id) < NUM_ACCOUNTS && in_account[AccountBits'(id)],
+        in_global || |in_session || |(in_account & ~({NUM_ACCOUNTS{1'b1}} << id))
+      };
+      default: return 2'b01;
+    endcase
+  endfunction
 
-  // After a take or a release the search runs again: a settle cycle, then up to three levels,
-  // and two releases can follow each other.
-  localparam int OfferGap = 8;
+  logic [NUM_SESSIONS+NUM_ACCOUNTS:0] choice_scopes;
+  logic                               offer_first;
+  logic [                        1:0] offer_rank;
+  logic [                        1:0] choice_rank;
+
+  assign choice_scopes = kill_scope_e'(pass_scope) == KILL_ACCOUNT ?
+      ready_history[AccountChoiceLead] : ready_history[ChoiceLead];
+  logic pass_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pass_valid_q <= 1'b0;
+    else pass_valid_q <= pass_valid;
+  end
+
+  assign offer_first = pass_valid && !pass_valid_q;
+  assign offer_rank  = scope_rank(ready_scopes, pass_scope, pass_id);
+  assign choice_rank = scope_rank(choice_scopes, pass_scope, pass_id);
+
+  offer_still_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid |-> offer_rank inside {2'b10, 2'b11});
+
+  offer_first_of_choice :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age > AccountChoiceLead && offer_first
+      |-> choice_rank == 2'b10);
+
+  // no offer while a pass runs, and one within four cycles once the walker is free
+  localparam int OfferGap = 5;
 
   int unoffered;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || pass_valid || ready_scopes == '0) unoffered <= 0;
+    if (!rst_n || pass_valid || pass_active || ready_scopes == '0) unoffered <= 0;
     else unoffered <= unoffered + 1;
   end
 
   offer_follows_ready :
   assert property (@(posedge clk) disable iff (!rst_n) unoffered < OfferGap);
+
+  offer_while_free :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_valid |-> !pass_active);
 
   pending_after_request :
   assert property (@(posedge clk) disable iff (!rst_n) mass_cancel_write |-> ##2 pass_pending
@@ -169,6 +204,7 @@ bind ptg_kill ptg_kill_chk #(
     .pass_scope          (walk.pass_scope),
     .pass_id             (walk.pass_id),
     .pass_take           (walk.pass_take),
+    .pass_active         (walk.pass_active),
     .pass_pending        (pass_status.pass_pending),
     .mass_cancel_write   (MASS_CANCEL_EN && host_write.valid && host.write_data[3]),
     .ready_scopes        (ready_scopes)

@@ -17,6 +17,7 @@ rtl/ptg_ram_sp.sv
 rtl/ptg_fifo.sv
 rtl/ptg_scope_lists_table.sv
 rtl/ptg_scope_lists.sv
+rtl/ptg_find_first.sv
 rtl/ptg_kill.sv
 rtl/ptg_cancel_gen_marks.sv
 rtl/ptg_cancel_gen_visit.sv

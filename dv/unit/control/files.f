@@ -20,6 +20,7 @@ rtl/ptg_axil.sv
 rtl/ptg_cancel_layout_read.sv
 rtl/ptg_table_access.sv
 rtl/ptg_control.sv
+rtl/ptg_find_first.sv
 rtl/ptg_kill.sv
 rtl/chk/ptg_axil_chk.sv
 rtl/chk/ptg_cancel_layout_read_chk.sv

@@ -56,7 +56,8 @@ Built and tested:
   order-to-fill ratio window with fill credits, `SESSION_THROTTLE`, `ACCOUNT_THROTTLE` and `RATIO`,
   all in the commit window with forwarding, and the throttle tables 10 and 11, which the host reads
   and writes.
-- Mass cancel: one pending-pass bit per scope, a walker that follows the session and account lists
+- Mass cancel: a request queue that releases each pass request and kill by the drain rule, one
+  pending-pass bit per scope, a walker that follows the session and account lists
   of live orders (with a scan of the order store after a list parity error), a cancel builder that
   fills each layout's cancel image from its cancel template, cancel insertion at the egress with
   cancel k of a pass due at the pass start + 8k, audit records of generated cancels,
@@ -124,9 +125,6 @@ egress equals the ingress minus rejects plus generated cancels.
 
 ## Known issues
 
-- A pass can cancel an order that has not yet left the egress when, during the pass, one kill is
-  cleared and another scope is killed without a mass cancel (review case T3 in the design review).
-  The exchange then rejects that cancel and the order stays live.
 - A report that stops in mid-message and never ends holds the report-side shadow hold, and with it
   `TABLE_BUSY` of a banked write, until its `tlast` arrives (review case T8). A limit on report
   gaps would end it.
@@ -135,8 +133,11 @@ egress equals the ingress minus rejects plus generated cancels.
   error can cancel such an order twice in one pass, and the error is not logged.
 - A global pass over sessions that each hold one live order takes about 10 cycles per visit (a head
   read and a next read), so over 64 such sessions it falls about 128 cycles behind its 8-cycle
-  clock. Pass requests of nearby writes are released together, so a request can wait for later
-  writes, and a scope can get one redundant pass.
+  clock.
+- When 32 kill requests wait in the queue, further requests join an overflow set that is released
+  with the rule of its newest request, so those requests wait for later writes (review case T16).
+  With one write every second cycle this needs the drain to hold a request 67 cycles or more
+  after its write.
 - During a pass the ingress slows to what the egress and the audit stream leave (about one
   48-byte message in 13 cycles at full load), and a cancel image of 57 bytes or more holds
   released messages back until the pass ends, as the specification states.
