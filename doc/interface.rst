@@ -831,53 +831,54 @@ last.
 A kill write with ``MASS_CANCEL`` set asks for a pass over its scope. The kill bits take effect at
 once, and the request waits until the messages that the kill does not cover have gone. Every
 ``KILL_CONTROL`` write that takes effect and sets a kill or has ``MASS_CANCEL`` set, and every kill
-raised by a report, takes a place in a request queue of 32 places, in the order of their cycles. A write and a
-raise of the same cycle share one place. A request of cycle w is due in cycle r when r >= w + 36 and
-every order-side message with c0 <= w + 3 was drained before r. The queue releases its oldest
-request in the first cycle in which that request is due and releases at most one request per cycle,
-so a request is released in cycle max(r, p + 1), where r is the first cycle in which it is due and
-p is the release cycle of the request ahead of it. The release never depends on later writes, and
-it comes at most 31 cycles after the request is due.
+raised by a report, takes a place in a request queue of 32 places, in the order of their cycles. A
+write and a raise of the same cycle share one place. A request of cycle w is due in cycle r when r
+>= w + 36 and every order-side message with c0 <= w + 3 was drained before r. The queue releases its
+oldest request in the first cycle in which that request is due and releases at most one request per
+cycle, so a request is released in cycle max(r, p + 1), where r is the first cycle in which it is
+due and p is the release cycle of the request ahead of it. The release never depends on later
+writes, and it comes at most 31 cycles after the request is due.
 
-The drain follows the messages in order. Message m is drained in cycle d(m) = max(e(m), d(m - 1)) +
-1, where d(m - 1) is the drain cycle of the message before it and e(m) is the cycle in which the
-last beat of a released message leaves the egress, or the cycle in which a rejected message is
-dropped. A rejected message is dropped when its last beat leaves the hold line, 32 cycles after it
-arrived. A message whose last beat never came (a framing fault) is dropped in the first cycle in
-which none of its beats leaves the hold line.
+The drain follows the messages in order. Message m is drained in cycle
+d(m) = max(e(m), d(m - 1)) + 1, where d(m - 1) is the drain cycle of the message before it and e(m)
+is the cycle in which the last beat of a released message leaves the egress, or the cycle in which a
+rejected message is dropped. A rejected message is dropped when its last beat leaves the hold line,
+which is 32 cycles after it arrived. A message whose last beat never came (a framing fault) is
+dropped in the first cycle in which none of its beats leaves the hold line.
 
 A request of cycle w finds the 32 places taken when 32 earlier requests of the queue are released
-after cycle w + 3, and it then joins the overflow set instead. The overflow set is
-released as a whole in the first cycle in which its newest request is due, so while the queue is
-full every further request delays the release of the overflow requests before it. A released
-overflow set is empty again, and the next request that finds the queue full starts a new one. With
-one write every second cycle and no raises, the queue fills only when a request is released 67 or
-more cycles after its write.
+after cycle w + 3, and it then joins the overflow set instead. The overflow set is released as a
+whole in the first cycle in which its newest request is due, so while the queue is full every
+further request delays the release of the overflow requests before it. A released overflow set is
+empty again, and the next request that finds the queue full starts a new one. With one write every
+second cycle and no raises, the queue fills only when a request is released 67 or more cycles after
+its write.
 
-Each scope has one pending-pass bit, which a released request with ``MASS_CANCEL`` sets. A pass
-ends in the cycle before ``IRQ_STATUS.PASS_DONE`` is set. The walker is free from reset and from
-the cycle after a pass ends. In every cycle s in which the walker is
-free and has not yet chosen a pass, it chooses the first scope, in the order global, sessions by
-number, accounts by number, whose pending bit was set by a release in cycle s - 2 or earlier. A
-global or session pass is taken in cycle s + 1 and an account pass in cycle s + 3. A pass taken in
-cycle t serves every request of its scope released in cycle t or earlier and clears the scope's
-pending bit. A request of that scope released after t sets the bit again, so the scope gets a
-second pass only for a request released after its first pass was taken. Requests of one scope
-released before the pass is taken never cause a second pass.
+Each scope has one pending-pass bit, which a released request with ``MASS_CANCEL`` sets. A pass ends
+in the cycle before ``IRQ_STATUS.PASS_DONE`` is set. The walker is free from reset and from the
+cycle after a pass ends. In every cycle s in which the walker is free and has not yet chosen a pass,
+it chooses the first scope, in the order global, sessions by number, accounts by number, whose
+pending bit was set by a release in cycle s - 2 or earlier. A global or session pass is taken in
+cycle s + 1 and an account pass in cycle s + 3. A pass taken in cycle t serves every request of its
+scope released in cycle t or earlier and clears the scope's pending bit. A request of that scope
+released after t sets the bit again, so the scope gets a second pass only for a request released
+after its first pass was taken. Requests of one scope released before the pass is taken never cause
+a second pass.
 
-A pass follows the scope's list of live orders (a
-global pass follows every session list in turn). For every order whose session, account or the
-global kill is set at its visit, it builds a cancel. When the order under the walker's cursor
-leaves its lists (it ends, with or without a pending replace), the cursor moves to that order's
-successor in the list being walked, in the same commit, so the walker never follows the links of an
-order that has left its lists. On a parity error in a list link or head, the event is logged and the pass is
-completed by a scan of every order-store slot for live orders in scope.
+A pass follows the scope's list of live orders (a global pass follows every session list in turn).
+For every order whose session, account or the global kill is set at its visit, it builds a cancel.
+When the order under the walker's cursor leaves its lists (it ends, with or without a pending
+replace), the cursor moves to that order's successor in the list being walked, in the same commit,
+so the walker never follows the links of an order that has left its lists. On a parity error in a
+list link or head, the event is logged and the pass is completed by a scan of every order-store slot
+for live orders in scope.
 
 The walker counts a kill at a visit in cycle u only when the kill applies to a message with c0 = u
 and the write or raise that set it after it was last clear was released, by the queue or with the
 overflow set, before u. A write that sets a kill already set does not change when the kill counts,
 and a clear counts at once. An order that a kill covers at a visit therefore started no later than
-w + 3 of that write and has left the egress, so a cancel never leaves ahead of the order it cancels.
+cycle w + 3 of that write and has left the egress, so a cancel never leaves ahead of the order it
+cancels.
 
 A cancel is built from the cancel image of the session's ``LAYOUT``: the image bytes up to its
 ``LENGTH``, with every present field of the image's cancel template overwritten by the order's
