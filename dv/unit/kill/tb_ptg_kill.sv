@@ -175,6 +175,7 @@ module tb_ptg_kill;
   int visits_spared;
   int worst_wait;
   int served_scope_release[Scopes];
+  int taken_scopes[$];
 
   function automatic int scope_index(int scope, int id);
     case (scope)
@@ -397,6 +398,7 @@ module tb_ptg_kill;
           requests[i].served = 1'b1;
         end
       end
+      taken_scopes.push_back(k);
       chosen_scope = None;
       offer_cycle = None;
       walker_busy = 1'b1;
@@ -580,7 +582,7 @@ module tb_ptg_kill;
   endtask
 
   // T3: session 5 killed with mass cancel, cleared during its pass, then the global kill set
-  // without mass cancel while an order of c0 = w + 2 is still in the egress. T17: after the
+  // without mass cancel while an order of c0 = w + 3 is still in the egress. T17: after the
   // global kill is cleared, session 9 is set, cleared and set again while an order of the second
   // set's cycle is still in the egress.
   task automatic run_t3();
@@ -590,9 +592,9 @@ module tb_ptg_kill;
     int rerun_write;
     int rerun_drain;
     int killed_before;
-    start_run(800);
+    start_run(1200);
     global_write = 120;
-    late_c0 = global_write + 2;
+    late_c0 = global_write + DrainOffset;
     late_drain = global_write + 110;
     rerun_write = 320;
     rerun_drain = rerun_write + 110;
@@ -602,7 +604,7 @@ module tb_ptg_kill;
     plan_messages(global_write + 8, rerun_write - 5, 10, 0, 0, 0);
     message_c0.push_back(rerun_write + 2);
     message_drain.push_back(rerun_drain);
-    plan_messages(rerun_write + 8, 700, 10, 0, 0, 0);
+    plan_messages(rerun_write + 8, 600, 10, 0, 0, 0);
     foreach (message_drain[i]) begin
       if (i > 0 && message_drain[i] <= message_drain[i-1])
         message_drain[i] = message_drain[i-1] + 1;
@@ -615,6 +617,8 @@ module tb_ptg_kill;
     plan_write(300, ScopeSession, 9, 1'b1, 1'b0);
     plan_write(310, ScopeSession, 9, 1'b0, 1'b0);
     plan_write(rerun_write, ScopeSession, 9, 1'b1, 1'b0);
+    plan_write(640, ScopeAccount, 140, 1'b1, 1'b1);
+    plan_write(642, ScopeSession, 63, 1'b1, 1'b1);
     pass_length_max = 400;
     focus_session   = 7;
     focus_account   = 3;
@@ -651,7 +655,19 @@ module tb_ptg_kill;
     if (visits_killed == killed_before) fail("T17: session 9 never counted after the drain");
     $display("T17: session 9 set in %0d, cleared in 310, set in %0d, counted from %0d", 300,
              rerun_write, first_due(rerun_write) + 1);
+    // an account request and a session request written two cycles later: the account request
+    // is released alone and chosen before the session request is released
+    taken_scopes.delete();
     run_until(total_cycles - 10);
+    if (taken_scopes.size() != 2 || taken_scopes[0] != scope_index(
+            ScopeAccount, 140
+        ) || taken_scopes[1] != scope_index(
+            ScopeSession, 63
+        ))
+      fail($sformatf(
+           "passes %p after the account and session requests, expected account 140 then session 63",
+           taken_scopes
+           ));
   endtask
 
   task automatic run_stream(int cycles);
