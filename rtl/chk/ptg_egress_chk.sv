@@ -34,7 +34,11 @@ module ptg_egress_chk
     input logic                           trail_add,
     input logic [        TRAIL_WIDTH-1:0] trail_newest,
     input logic [         OWED_WIDTH-1:0] owed,
-    input logic [         OWED_WIDTH-1:0] done_now
+    input logic [         OWED_WIDTH-1:0] done_now,
+    input logic                           held_last,
+    input logic [         DATA_WIDTH-1:0] held_data,
+    input logic [         KEEP_WIDTH-1:0] held_keep,
+    input logic [      SESSION_WIDTH-1:0] held_session
 );
 
   localparam int VERDICT_TO_SOP = HOLD_CYCLES - C_VERDICT;
@@ -136,6 +140,96 @@ module ptg_egress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(owed) + int'(done_now) < (1 << OWED_WIDTH));
 
+  // verdict of the held message, from the verdict VERDICT_TO_SOP cycles before its first beat
+  logic [VERDICT_TO_SOP-1:0] release_ahead;
+  logic                      message_released;
+  logic                      held_release;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_ahead    <= '0;
+      message_released <= 1'b0;
+    end else begin
+      release_ahead <= {release_ahead[VERDICT_TO_SOP-2:0], verdict_valid && verdict_release};
+      if (held_valid && held_sop) begin
+        message_released <= release_ahead[VERDICT_TO_SOP-1];
+      end
+    end
+  end
+
+  assign held_release = held_valid
+      && (held_sop ? release_ahead[VERDICT_TO_SOP-1] : message_released);
+
+  // released beats in hold-line order, not yet sent
+  localparam int ExpectedDepth = 64;
+
+  typedef struct packed {
+    logic [SESSION_WIDTH-1:0] session;
+    logic                     last;
+    logic [KEEP_WIDTH-1:0]    keep;
+    logic [DATA_WIDTH-1:0]    data;
+  } beat_t;
+
+  beat_t expected[ExpectedDepth];
+  int    expected_head;
+  int    expected_count;
+  beat_t next_expected;
+  beat_t held_beat;
+  beat_t sent_beat;
+  logic  order_sent;
+
+  assign held_beat = '{session: held_session, last: held_last, keep: held_keep, data: held_data};
+  assign sent_beat = '{session: m_tuser, last: m_tlast, keep: m_tkeep, data: m_tdata};
+  assign next_expected = expected_count != 0 ? expected[expected_head] : held_beat;
+  assign order_sent = m_tvalid && m_tready && !cancel_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_head  <= 0;
+      expected_count <= 0;
+    end else begin
+      if (held_release) begin
+        expected[(expected_head+expected_count)%ExpectedDepth] <= held_beat;
+      end
+      if (order_sent) begin
+        expected_head <= (expected_head + 1) % ExpectedDepth;
+      end
+      expected_count <= expected_count + int'(held_release) - int'(order_sent);
+    end
+  end
+
+  // message boundaries on the output
+  logic order_open;
+  logic cancel_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_open  <= 1'b0;
+      cancel_open <= 1'b0;
+    end else begin
+      if (order_sent) begin
+        order_open <= !m_tlast;
+      end
+      if (cancel_ready) begin
+        cancel_open <= !m_tlast;
+      end
+    end
+  end
+
+  sent_in_hold_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_sent |-> (expected_count != 0 || held_release) && sent_beat == next_expected);
+
+  credit_while_none_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) egress_ok == (expected_count == 0));
+
+  cancel_between_messages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_ready |-> m_tvalid && m_tready && !order_open);
+
+  cancel_not_split :
+  assert property (@(posedge clk) disable iff (!rst_n) order_sent |-> !cancel_open);
+
 endmodule
 
 bind ptg_egress ptg_egress_chk #(
@@ -172,5 +266,9 @@ bind ptg_egress ptg_egress_chk #(
     .trail_add      (trail_add),
     .trail_newest   (trail[pending_newest]),
     .owed           (owed),
-    .done_now       (done_now)
+    .done_now       (done_now),
+    .held_last      (held.last),
+    .held_data      (held.data),
+    .held_keep      (held.keep),
+    .held_session   (held.session)
 );

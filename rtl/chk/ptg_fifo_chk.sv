@@ -1,4 +1,5 @@
 module ptg_fifo_chk #(
+    parameter int WIDTH = 8,
     parameter int DEPTH = 4,
     localparam int COUNT_WIDTH = $clog2(DEPTH) + 1
 ) (
@@ -8,7 +9,9 @@ module ptg_fifo_chk #(
     input logic                   full,
     input logic                   pop,
     input logic                   empty,
-    input logic [COUNT_WIDTH-1:0] count
+    input logic [COUNT_WIDTH-1:0] count,
+    input logic [      WIDTH-1:0] push_data,
+    input logic [      WIDTH-1:0] pop_data
 );
 
   localparam logic [COUNT_WIDTH-1:0] FULL_COUNT = COUNT_WIDTH'(DEPTH);
@@ -48,9 +51,35 @@ module ptg_fifo_chk #(
   count_follows_handshake :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> count == $past(next_count));
 
+  // entries in push order, kept apart from the fifo's own storage
+  logic [WIDTH-1:0] expected     [DEPTH];
+  int               expected_head;
+  int               expected_tail;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_head <= 0;
+      expected_tail <= 0;
+    end else begin
+      if (push_accepted) begin
+        expected[expected_tail] <= push_data;
+        expected_tail <= (expected_tail + 1) % DEPTH;
+      end
+      if (pop_accepted) begin
+        expected_head <= (expected_head + 1) % DEPTH;
+      end
+    end
+  end
+
+  pop_in_push_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_accepted |-> pop_data == expected[
+      expected_head
+  ]);
+
 endmodule
 
 bind ptg_fifo ptg_fifo_chk #(
+    .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_ptg_fifo_chk (
     .clk  (clk),
@@ -59,5 +88,7 @@ bind ptg_fifo ptg_fifo_chk #(
     .full (full),
     .pop  (pop),
     .empty(empty),
-    .count(count)
+    .count(count),
+    .push_data(push_data),
+    .pop_data(pop_data)
 );

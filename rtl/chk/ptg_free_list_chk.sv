@@ -18,7 +18,9 @@ module ptg_free_list_chk #(
     input logic                          write_now,
     input logic [        CountWidth-1:0] stored,
     input logic [PrefetchCountWidth-1:0] in_flight,
-    input logic [PrefetchCountWidth-1:0] staged
+    input logic [PrefetchCountWidth-1:0] staged,
+    input ptg_pkg::slot_t                push_slot,
+    input ptg_pkg::slot_t                head_slot
 );
 
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(NUM_ORDERS);
@@ -96,6 +98,49 @@ module ptg_free_list_chk #(
   init_finishes :
   assert property (init_running |-> init_cycles < (CountWidth + 1)'(unsigned'(InitLimit)));
 
+  // slots at the ports: taken from the head and not yet returned, or dropped with a parity error
+  localparam int SlotIndexWidth = $clog2(NUM_ORDERS);
+
+  logic                      live       [NUM_ORDERS];
+  int                        live_count;
+  int                        lost_count;
+  logic [SlotIndexWidth-1:0] head_index;
+  logic [SlotIndexWidth-1:0] push_index;
+
+  assign head_index = head_slot[SlotIndexWidth-1:0];
+  assign push_index = push_slot[SlotIndexWidth-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init_start) begin
+      for (int slot = 0; slot < NUM_ORDERS; slot++) live[slot] <= 1'b0;
+      live_count <= 0;
+      lost_count <= 0;
+    end else begin
+      if (pop && int'(head_slot) < NUM_ORDERS) begin
+        live[head_index] <= 1'b1;
+      end
+      if (push && int'(push_slot) < NUM_ORDERS) begin
+        live[push_index] <= 1'b0;
+      end
+      live_count <= live_count + int'(pop) - int'(push);
+      lost_count <= lost_count + int'(parity_event);
+    end
+  end
+
+  head_slot_in_range :
+  assert property (init_done && head_valid |-> int'(head_slot) < NUM_ORDERS);
+
+  slot_taken_once :
+  assert property (pop |-> !live[head_index]);
+
+  slot_returned_live :
+  assert property (push |-> int'(push_slot) < NUM_ORDERS && live[push_index]);
+
+  // A free slot always reaches the head, so an empty head means every slot is live or lost.
+  slot_never_lost :
+  assert property (init_done && !head_valid
+      |-> live_count + lost_count + int'(parity_event) == NUM_ORDERS);
+
 endmodule
 
 bind ptg_free_list ptg_free_list_chk #(
@@ -116,5 +161,7 @@ bind ptg_free_list ptg_free_list_chk #(
     .write_now   (write_now),
     .stored      (stored),
     .in_flight   (in_flight),
-    .staged      (staged)
+    .staged      (staged),
+    .push_slot   (push_slot),
+    .head_slot   (head_slot)
 );

@@ -193,6 +193,76 @@ module ptg_sequencer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       parity_event == kill_raise && parity_event == report_invalid);
 
+  // age of every waiting operation, for the ready order and the wait limit in concurrent form
+  localparam int AgeWidth = 4;
+
+  typedef struct packed {
+    logic                host;
+    table_e              host_table;
+    logic [AgeWidth-1:0] age;
+  } aged_t;
+
+  aged_t aged        [QUEUE_DEPTH];
+  aged_t aged_now    [QUEUE_DEPTH];
+  int    aged_count;
+  int    aged_count_now;
+  logic  report_ready;
+  logic  host_ready;
+  logic  served;
+
+  assign report_ready = report_ready_pipe[ReportDelay-1];
+  assign host_ready = host_ready_pipe[HOST_COMMIT_AFTER_REQUEST-1];
+  assign served = c0 && source != SOURCE_ORDER;
+  assign aged_count_now = aged_count + int'(report_ready) + int'(host_ready);
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      aged_now[i] = aged[i];
+      if (report_ready && i == aged_count) begin
+        aged_now[i] = '{host: 1'b0, host_table: TABLE_ACCOUNT_EXPOSURE, age: '0};
+      end
+      if (host_ready && i == aged_count + int'(report_ready)) begin
+        aged_now[i] = '{
+            host: 1'b1,
+            host_table: host_table_pipe[HOST_COMMIT_AFTER_REQUEST-1],
+            age: '0
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aged_count <= 0;
+    end else begin
+      aged_count <= aged_count_now - int'(served);
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (!served) begin
+          aged[i] <= aged_now[i];
+          aged[i].age <= aged_now[i].age + 1'b1;
+        end else if (i < QUEUE_DEPTH - 1) begin
+          aged[i] <= aged_now[i+1];
+          aged[i].age <= aged_now[i+1].age + 1'b1;
+        end
+      end
+    end
+  end
+
+  ready_within_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) aged_count_now <= QUEUE_DEPTH);
+
+  serve_only_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) served |-> aged_count_now != 0);
+
+  serve_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      served |-> source == (aged_now[0].host ? SOURCE_HOST : SOURCE_REPORT)
+          && (!aged_now[0].host || host_table == aged_now[0].host_table));
+
+  oldest_within_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aged_count_now != 0 && !served |-> aged_now[0].age < AgeWidth'(unsigned'(MaxWait)));
+
 endmodule
 
 bind ptg_sequencer ptg_sequencer_chk #(
