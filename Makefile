@@ -26,7 +26,7 @@ ORFS = cd $(FLOW_DIR) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
 require = @command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 sources = $(filter %.sv %.svh %.v,$(file < $(1)))
 
-.PHONY: mutants
+.PHONY: mutants formal
 .PHONY: all ci lint lint-verilator lint-slang lint-verible elab test test-one synth pnr clean \
 	rtl-list chk-list flow-setup
 .PHONY: $(addprefix lint-verilator-,$(BUILDS) macros) $(addprefix lint-slang-,$(BUILDS) macros)
@@ -113,6 +113,26 @@ mutants:
 	$(call require,shuf)
 	python3 scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) \
 	  --timeout $(MUTANT_TIMEOUT)
+
+# SymbiYosys proofs, one per unit or sby task, named unit or unit.task
+FORMAL_DIR = $(BUILD_DIR)/formal
+FORMAL_PROOFS := hold_line fifo.depth1 fifo.depth2 fifo.depth4 fifo.depth8 free_list sequencer \
+	egress
+
+formal:
+	$(call require,python3)
+	$(call require,sby)
+	$(call require,yosys)
+	$(call require,yosys-abc)
+	$(call require,yices-smt2)
+	mkdir -p $(FORMAL_DIR)
+	rm -f $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
+	-$(MAKE) -k $(addprefix formal-,$(FORMAL_PROOFS))
+	python3 scripts/formal.py summary --build-dir $(FORMAL_DIR) $(FORMAL_PROOFS)
+
+.PHONY: $(addprefix formal-,$(FORMAL_PROOFS))
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@python3 scripts/formal.py run --build-dir $(FORMAL_DIR) $*
 
 # ASAP7 flow, never part of ci
 flow-setup: rtl-list

@@ -73,11 +73,11 @@ Built and tested:
 | Folder | Content |
 | --- | --- |
 | `rtl/` | RTL, file list `ptg_gate.f`, bound checkers in `chk/` (list `ptg_chk.f`), interfaces in `if/`, lint waivers in `lint/` |
-| `dv/` | reference model, top-level testbench, unit testbenches, test list, test inputs in `tests/cases/` |
-| `doc/` | interface specification (`interface.rst`), state-core design (`state_core.rst`) and design review |
+| `dv/` | reference model, top-level testbench, unit testbenches, test list, test inputs in `tests/cases/`, formal harnesses in `formal/` |
+| `doc/` | interface specification (`interface.rst`), state-core design (`state_core.rst`), design review and formal proofs (`formal.rst`) |
 | `syn/` | ASAP7 synthesis and layout configuration, timing script, elaboration script |
 | `sw/` | C register header |
-| `scripts/` | test runner, mutation flow, hash table generator, register header check |
+| `scripts/` | test runner, mutation flow, formal proof runner, hash table generator, register header check |
 
 ## Build and test
 
@@ -92,9 +92,10 @@ It runs `make lint` (Verilator `-Wall`, slang and Verible on the default build a
 every optional feature left out), `make elab` (Yosys reads the whole design and fails on latches,
 combinational loops, undriven or multiply driven nets), the mutation run of the landed units
 (`make mutants`) and `make test` (unit and top-level tests, ending with a line
-`N passed, N failed`). `make book-full` runs the BOOK_FULL measurement alone. `make synth` and
-`make pnr` run the ASAP7 flow, and `make sta` times the netlist of `make synth` at the slow corner
-with ideal clocks. None of the three is part of CI.
+`N passed, N failed`). `make book-full` runs the BOOK_FULL measurement alone. `make formal` runs
+the SymbiYosys proofs of the hold line, FIFO, free list, sequencer and egress, one line per proof
+(see Formal Proofs). `make synth` and `make pnr` run the ASAP7 flow, and `make sta` times the
+netlist of `make synth` at the slow corner with ideal clocks. None of the three is part of CI.
 
 ## Measured results
 
@@ -141,7 +142,8 @@ egress equals the ingress minus rejects plus generated cancels.
   48-byte message in 13 cycles at full load), and a cancel image of 57 bytes or more holds
   released messages back until the pass ends, as the specification states.
 - Timing is measured after synthesis only, without placement, wire delay or a clock tree (`make
-  sta`). Layout (`make pnr`), coverage and formal proofs have not been run.
+  sta`). Layout (`make pnr`) and coverage have not been run. The formal proofs of the free list,
+  sequencer and egress are bounded (`make formal`, see Formal Proofs).
 - CI runs well past its ten-minute aim. On this 8-core machine, shared with a synthesis run,
   `make lint` and `make elab` took about 8 minutes, `make mutants` about 9 and `make test` about
   15. The testbenches now build with light C++ optimization, which more than halves the build of a
