@@ -114,10 +114,10 @@ mutants:
 	python3 scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) \
 	  --timeout $(MUTANT_TIMEOUT)
 
-# SymbiYosys proofs, one per unit or sby task, named unit or unit.task
+# SymbiYosys proofs, one per unit or sby task, named unit or unit.task, the longest first
 FORMAL_DIR = $(BUILD_DIR)/formal
-FORMAL_PROOFS := hold_line fifo.depth1 fifo.depth2 fifo.depth4 fifo.depth8 free_list sequencer \
-	egress
+FORMAL_PROOFS := sequencer egress.order fifo.depth8 free_list egress.control hold_line \
+	fifo.depth4 fifo.depth2 fifo.depth1
 
 formal:
 	$(call require,python3)

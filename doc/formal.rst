@@ -83,6 +83,10 @@ close in the time tried (the sby files give it). The egress order checks read th
 which makes them far slower to solve than the others, so they run as their own task at a smaller
 depth.
 
+On the shared 8-core build machine, with other jobs running, ``make -j2 formal`` took 6 minutes
+44 seconds. The longest proofs were the free list (204 s), the sequencer (157 s), ``fifo.depth8``
+(153 s) and ``egress.control`` (139 s).
+
 Environments
 ------------
 
