@@ -9,7 +9,7 @@ queue entry) that a free input chooses, so the proof holds for every choice. The
 are written as concurrent assertions in the bound checkers and run in every simulation that
 contains the unit.
 
-``make formal`` runs every proof, in parallel under ``make -j``, and prints one line per proof
+``make formal`` runs all proofs, in parallel under ``make -j``, and prints one line per proof
 with its result, its kind and its run time, then the list again with a summary. It fails when a
 proof fails, is undecided, times out (30 minutes per proof) or writes no result. A proof named
 ``unit.task`` is task ``task`` of ``dv/formal/unit/unit.sby``.
@@ -79,9 +79,11 @@ first cycles after reset, up to its depth, and says nothing about later cycles.
 
 The free list, sequencer and egress are bounded because the contents of their storage (the SRAM
 ring, the operation queue and the 64-entry fifo) outlive any induction depth, and pdr did not
-close in the time tried (the sby files give it). The egress order checks read the fifo data path,
-which makes them far slower to solve than the others, so they run as their own task at a smaller
-depth.
+close in the time tried, which each sby file states. The egress order checks read the fifo data
+path, which makes them far slower to solve than the others, so they run as a separate task at a
+smaller depth. First beats can reach the egress from cycle 6, so ``egress.order`` covers 12 cycles
+of traffic and ``egress.control`` 34. The free list finishes its init sweep in cycle 18 and then
+has 22 cycles of traffic, and the sequencer makes its first order commit in cycle 25.
 
 On the shared 8-core build machine, with other jobs running, ``make -j2 formal`` took 6 minutes
 44 seconds. The longest proofs were the free list (204 s), the sequencer (157 s), ``fifo.depth8``
@@ -90,7 +92,7 @@ On the shared 8-core build machine, with other jobs running, ``make -j2 formal``
 Environments
 ------------
 
-Every input not listed below is free in every cycle.
+Inputs not listed below are free in each cycle.
 
 .. list-table::
    :header-rows: 1
@@ -99,7 +101,7 @@ Every input not listed below is free in every cycle.
    * - Proof
      - Environment
    * - ``hold_line``
-     - Every beat field is free.
+     - All beat fields are free.
    * - ``fifo``
      - Push, pop and data are free, including a push when full and a pop when empty.
    * - ``free_list``

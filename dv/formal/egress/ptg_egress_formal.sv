@@ -61,17 +61,17 @@ module ptg_egress_formal
   // its credit high. The verdict comes VerdictAhead cycles before the first beat, and the beats
   // follow back to back, so a message ends before the next first beat. A rejected message may
   // stop without its last beat, as a framing fault leaves it.
-  logic [HOLD_CYCLES-1:0] credit_history;
-  logic [MSG_SPACING-2:0] recent_start;
-  logic [VerdictAhead-1:0] start_ahead;
-  logic [VerdictAhead-1:0] release_ahead;
-  logic                   start;
-  logic                   in_message;
-  logic                   message_release;
+  logic [   HOLD_CYCLES-1:0] credit_history;
+  logic [   MSG_SPACING-2:0] recent_start;
+  logic [  VerdictAhead-1:0] start_ahead;
+  logic [  VerdictAhead-1:0] release_ahead;
+  logic                      start;
+  logic                      in_message;
+  logic                      message_release;
   logic [BeatCountWidth-1:0] beat_count;
-  logic                   first_beat;
-  logic                   next_beat;
-  logic                   cut;
+  logic                      first_beat;
+  logic                      next_beat;
+  logic                      cut;
 
   typedef struct packed {
     logic valid;
@@ -150,7 +150,6 @@ module ptg_egress_formal
   // with due held from its rise until the cancel has left.
   logic                        cancel_valid;
   logic                        cancel_due;
-  logic                        cancel_open;
   logic                        cancel_last;
   logic [CancelCountWidth-1:0] cancel_beats;
 
@@ -158,17 +157,14 @@ module ptg_egress_formal
     if (!rst_n) begin
       cancel_valid <= 1'b0;
       cancel_due   <= 1'b0;
-      cancel_open  <= 1'b0;
       cancel_beats <= '0;
     end else if (cancel_valid && cancel.ready) begin
       cancel_beats <= cancel_beats + 1'b1;
       if (cancel_last) begin
         cancel_valid <= 1'b0;
         cancel_due   <= 1'b0;
-        cancel_open  <= 1'b0;
         cancel_beats <= '0;
       end else begin
-        cancel_open <= 1'b1;
         cancel_last <= cancel_end_wanted
             || cancel_beats == CancelCountWidth'(CANCEL_MAX_BEATS - 2);
       end
@@ -233,8 +229,8 @@ module ptg_egress_formal
   end
 
   // A presented beat stays until taken.
-  logic presented;
-  logic presented_last;
+  logic       presented;
+  logic       presented_last;
   logic [1:0] presented_mark;
 
   always_ff @(posedge clk) begin

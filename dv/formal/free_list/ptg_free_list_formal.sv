@@ -52,8 +52,8 @@ module ptg_free_list_formal
   assign init_start = started && !swept;
 
   // slots taken from the head and not yet returned
-  logic [NUM_ORDERS-1:0] live;
-  logic [CountWidth-1:0] live_count;
+  logic [    NUM_ORDERS-1:0] live;
+  logic [    CountWidth-1:0] live_count;
   logic [SlotIndexWidth-1:0] head_index;
   logic [SlotIndexWidth-1:0] push_index;
 
@@ -102,7 +102,7 @@ module ptg_free_list_formal
     end
   end
 
-  // cycles since the last init_start
+  // cycles since init_start
   logic                    init_running;
   logic [InitAgeWidth-1:0] init_age;
 
