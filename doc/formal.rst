@@ -58,8 +58,8 @@ first cycles after reset, up to its depth, and says nothing about later cycles.
        write with its table), never before its ready cycle, and no operation waits more than 8
        cycles from its ready cycle to its commit. At most 4 operations are due in the queue at
        once, counting those that enter it two cycles ahead of their ready cycle.
-     - bounded
-     - 70
+     - pdr
+     - none
      - queue depth 4
    * - ``egress.control``
      - A cancel leaves only between order messages and whole, ends on its own last beat, and is
@@ -77,17 +77,17 @@ first cycles after reset, up to its depth, and says nothing about later cycles.
      - 18
      - fifo depth 64
 
-The free list, sequencer and egress are bounded because the contents of their storage (the SRAM
-ring, the operation queue and the 64-entry fifo) outlive any induction depth, and pdr did not
-close in the time tried, which each sby file states. The egress order checks read the fifo data
+The free list and egress are bounded because the contents of their storage (the SRAM ring and the
+64-entry fifo) outlive any induction depth, and pdr did not close in the time tried, which each
+sby file states. The egress order checks read the fifo data
 path, which makes them far slower to solve than the others, so they run as a separate task at a
 smaller depth. First beats can reach the egress from cycle 6, so ``egress.order`` covers 12 cycles
 of traffic and ``egress.control`` 34. The free list finishes its init sweep in cycle 18 and then
-has 22 cycles of traffic, and the sequencer makes its first order commit in cycle 25.
+has 22 cycles of traffic.
 
-On the shared 8-core build machine, with other jobs running, ``make -j2 formal`` took 6 minutes
-44 seconds. The longest proofs were the free list (204 s), the sequencer (157 s), ``fifo.depth8``
-(153 s) and ``egress.control`` (139 s).
+On the shared 8-core build machine, with other jobs running, ``make -j2 formal`` took 4 minutes
+28 seconds. The longest proofs were the sequencer (158 s), the free list (99 s), ``fifo.depth8``
+(87 s) and ``egress.control`` (74 s).
 
 Environments
 ------------

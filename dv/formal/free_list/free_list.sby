@@ -1,5 +1,5 @@
-# Bounded: pdr did not close within seven minutes, and the SRAM ring contents outlive any
-# induction depth. Depth 40 covers the init sweep and about 20 cycles of traffic.
+# Bounded: pdr did not close within fifteen minutes, and the SRAM ring contents outlive any
+# induction depth. Depth 40 covers the init sweep and 22 cycles of traffic.
 [options]
 mode bmc
 depth 40

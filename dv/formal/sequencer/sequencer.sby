@@ -1,13 +1,9 @@
-# Bounded: pdr did not close within five minutes, nor k-induction at depth 40 within fifteen,
-# because the queue contents outlive the 24-cycle report and order pipelines. Depth 70 covers
-# the first order commit (c25) and 45 cycles of mixed traffic after it.
 [options]
-mode bmc
-depth 70
+mode prove
 timeout 1800
 
 [engines]
-abc bmc3
+abc pdr
 
 [script]
 read_slang -D SYNTHESIS --top ptg_sequencer_formal ptg_pkg.sv ptg_frame_if.sv ptg_table_if.sv ptg_verdict_if.sv ptg_result_if.sv ptg_commit_if.sv ptg_report_event_if.sv ptg_parity_if.sv ptg_kill_host_if.sv ptg_sequencer.sv ptg_formal_reset.sv ptg_sequencer_formal.sv

@@ -142,8 +142,8 @@ egress equals the ingress minus rejects plus generated cancels.
   48-byte message in 13 cycles at full load), and a cancel image of 57 bytes or more holds
   released messages back until the pass ends, as the specification states.
 - Timing is measured after synthesis only, without placement, wire delay or a clock tree (`make
-  sta`). Layout (`make pnr`) and coverage have not been run. The formal proofs of the free list,
-  sequencer and egress are bounded (`make formal`, see Formal Proofs).
+  sta`). Layout (`make pnr`) and coverage have not been run. The formal proofs of the free list
+  and egress are bounded (`make formal`, see Formal Proofs).
 - CI runs well past its ten-minute aim. On this 8-core machine, shared with a synthesis run,
   `make lint` and `make elab` took about 8 minutes, `make mutants` about 9 and `make test` about
   15. The testbenches now build with light C++ optimization, which more than halves the build of a
