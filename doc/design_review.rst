@@ -319,8 +319,13 @@ Where the fix column names no change, the case stays in the known issues of the 
      - A report stops in mid-message and never ends, so the report-side shadow hold and
        ``TABLE_BUSY`` never end.
      - medium
-     - None yet. A limit on report gaps would end it.
-     - None.
+     - None to the RTL. A limit on report gaps would drop slow exchange reports, and releasing the
+       hold early would apply a report with entries of both banks. The specification now states
+       that the report part of the hold has no time limit, that a banked write waits with
+       ``TABLE_BUSY`` and ``SHADOW_HOLD`` set, and that register, kill, commit and other table
+       accesses do not wait, while a further table command answers ``SLVERR`` as for any busy
+       access.
+     - Control unit test (a report held for several thousand cycles across two commits).
    * - T9
      - "First beat before the commit" can be read as before w, while the bank flips at w + 4.
      - medium

@@ -885,12 +885,43 @@ Control
 
 Host writes to templates, session config, cancel images, instrument config and account config go to
 the shadow bank. A write of ``COMMIT`` in cycle w flips the active bank for every message whose
-first beat is in c0 >= w + 4, and for no message before. Host table writes to banked tables are
-held after a commit until every order-side message that sampled the old bank has read its tables,
-which takes 24 cycles, and until every report whose first beat came before w + 4 (and which so uses
-the old bank) has reached its ready cycle r_sched + T_R, by which it has read its template, its session entry and, for a
-fill, its account config entry (``STATUS.SHADOW_HOLD``). A long or gapped report therefore extends
-the hold until it has been scheduled. Software brings the new shadow bank up to date itself.
+first beat is in c0 >= w + 4, and for no message before. Software brings the new shadow bank up to
+date itself.
+
+Shadow hold
+~~~~~~~~~~~
+
+After a commit, host writes to banked tables wait until the old bank is no longer read
+(``STATUS.SHADOW_HOLD``). The hold lasts until every order-side message that sampled the old bank
+has read its tables, which takes 24 cycles, and until every report whose first beat came before
+w + 4 (and which so uses the old bank) has reached its ready cycle r_sched + T_R. By then the report
+has read its template, its session entry and, for a fill, its account config entry. A read of
+``STATUS`` in cycle r shows ``SHADOW_HOLD`` set when, for a commit in some cycle w, r >= w + 1 and
+either r <= w + 24 or r <= r_sched + T_R - 1 of a report whose first beat came before w + 4.
+
+The report part of the hold has no time limit. Reports may have gaps of any length, so a report
+that started before w + 4 and is still in progress keeps the hold until its ``tlast`` arrives and
+it reaches its ready cycle, and a report that stops in mid-message keeps it until reset. Such a
+report is neither cut short nor dropped. It is applied, or counted as invalid, with the entries of
+the bank that was active at its first beat, so it never sees a mix of old and new entries.
+
+A banked write that meets the hold is accepted with ``OKAY`` and waits with ``STATUS.TABLE_BUSY``
+set. Once the hold has ended it lands in the bank that is then the shadow bank, and
+``TABLE_BUSY`` clears within 64 cycles of the end of the hold. Nothing else waits for the hold:
+
+* Register reads and writes, ``KILL_CONTROL`` writes and ``COUNTER_CLEAR`` take effect as at any
+  other time.
+* Reads of any table, including either bank of a banked table, and writes to the tables without
+  banks (reference prices and the state tables) complete in their usual time. A state-table write
+  still commits at w + T_H.
+* A further ``COMMIT`` flips the bank at its own w + 4. It starts a new hold by the same rules, so
+  the hold then lasts until the later of the two ends. A report in progress at that commit keeps
+  the bank of its first beat, and a banked write that is held in the cycle of that ``COMMIT``
+  write lands in the shadow bank after the second flip.
+
+Only one table access runs at a time, so while a banked write waits every other table command
+answers ``SLVERR`` and has no effect (see Table access). Software that may need table access during
+a long hold checks that ``SHADOW_HOLD`` is clear before it starts a banked write.
 
 Reset and init
 ~~~~~~~~~~~~~~
@@ -1042,10 +1073,10 @@ Table access
 
 A table access copies one entry between the staging window and a table. ``STATUS.TABLE_BUSY`` is
 set from the write of ``TABLE_CONTROL`` until the access completes, which is within 64 cycles for
-every table, plus the rest of a ``SHADOW_HOLD`` for a banked write. A read of a banked table reads
+every table, plus the rest of a ``SHADOW_HOLD`` for a banked write (see Shadow hold). A read of a banked table reads
 the shadow bank unless ``ACTIVE`` is set, and ``ACTIVE`` is ignored for writes and for tables
-without banks. A ``COMMIT`` written while a banked write is busy may flip the bank before or after
-that write lands, so software waits for ``TABLE_BUSY`` to clear first. A read of an
+without banks. A ``COMMIT`` written while a banked write is busy and not held may flip the bank
+before or after that write lands, so software waits for ``TABLE_BUSY`` to clear first. A read of an
 entry with a parity error still returns its data and sets ``STATUS.TABLE_PARITY``. Staging bits
 beyond an entry's width are written as zero by a read and ignored by a write.
 

@@ -128,8 +128,10 @@ egress equals the ingress minus rejects plus generated cancels.
   cleared and another scope is killed without a mass cancel (review case T3 in the design review).
   The exchange then rejects that cancel and the order stays live.
 - A report that stops in mid-message and never ends holds the report-side shadow hold, and with it
-  `TABLE_BUSY` of a banked write, until its `tlast` arrives (review case T8). A limit on report
-  gaps would end it.
+  `TABLE_BUSY` of a banked write, until its `tlast` arrives or reset, as the specification states
+  (review case T8). While such a write waits, every other table command answers `SLVERR`, so
+  software must check `STATUS.SHADOW_HOLD` before a banked write if it needs the state tables
+  during the hold.
 - The walker does not check the parity of the order-store entries it reads. A parity error in the
   walker's own record of cancelled slots reads as "none cancelled", so a scan after a list parity
   error can cancel such an order twice in one pass, and the error is not logged.
