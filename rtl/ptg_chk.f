@@ -7,6 +7,9 @@ rtl/chk/ptg_book_lookup_chk.sv
 rtl/chk/ptg_book_report_chk.sv
 rtl/chk/ptg_book_store_chk.sv
 rtl/chk/ptg_checks_chk.sv
+rtl/chk/ptg_shadow_bank_chk.sv
+rtl/chk/ptg_parity_log_chk.sv
+rtl/chk/ptg_counters_chk.sv
 rtl/chk/ptg_control_chk.sv
 rtl/chk/ptg_egress_chk.sv
 rtl/chk/ptg_exposure_chk.sv

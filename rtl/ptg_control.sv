@@ -84,11 +84,6 @@ module ptg_control
   localparam address_t OffsetTableIndex = 12'h044;
   localparam address_t OffsetData = 12'h080;
   localparam address_t OffsetCounters = 12'h100;
-  localparam address_t OffsetVerdictCount = 12'h100;
-  localparam address_t OffsetCancelsGenerated = 12'h180;
-  localparam address_t OffsetReportsInvalid = 12'h184;
-  localparam address_t OffsetReportsUnknown = 12'h188;
-  localparam address_t OffsetReportsByKind = 12'h1A0;
   localparam address_t OffsetKillControl = 12'h200;
   localparam address_t OffsetKillStatus = 12'h204;
   localparam address_t OffsetSessionKillLow = 12'h208;
@@ -111,9 +106,8 @@ module ptg_control
     MASS_CANCEL_EN
   };
 
-  localparam int HoldWidth = $clog2(SHADOW_HOLD_CYCLES + 1);
-  localparam int ReportTailWidth = $clog2(T_R);
   localparam int IrqBits = 3;
+  localparam int CounterWords = 64;
 
   function automatic logic in_staging(input address_t address);
     return address >= OffsetData && address < OffsetData + address_t'(4 * STAGING_WORDS);
@@ -242,77 +236,21 @@ module ptg_control
   assign throttle_ctrl.init_start = init_start_q;
   assign status.ports_ready = ports_ready_q;
 
-  // bank commit: a commit written in cycle w is seen by a first beat in w + 4
-  logic [HOST_VISIBLE_DELAY-2:0] commit_pipe;
-  logic active_bank_q;
-  logic [HoldWidth-1:0] hold_count;
-  logic order_hold;
-  logic report_hold;
+  // banks and shadow hold
+  logic active_bank;
   logic shadow_hold;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_pipe   <= '0;
-      active_bank_q <= 1'b0;
-      hold_count    <= '0;
-    end else begin
-      commit_pipe <= {commit_pipe[HOST_VISIBLE_DELAY-3:0], commit_write};
-      if (commit_pipe[HOST_VISIBLE_DELAY-2]) begin
-        active_bank_q <= !active_bank_q;
-      end
-      if (commit_write) begin
-        hold_count <= HoldWidth'(SHADOW_HOLD_CYCLES);
-      end else if (hold_count != '0) begin
-        hold_count <= hold_count - 1'b1;
-      end
-    end
-  end
+  ptg_shadow_bank u_shadow_bank (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .commit_write(commit_write),
+      .report_start(report_frame.start),
+      .report_done (report_frame.done),
+      .active_bank (active_bank),
+      .shadow_hold (shadow_hold)
+  );
 
-  assign order_hold = hold_count != '0;
-  assign status.active_bank = active_bank_q;
-
-  // Banked writes also wait for every report that sampled the old bank, until its r_sched + T_R.
-  // A report starts in the cycle after its first beat and is done in r_sched + 1, so one that
-  // starts by w + 4 sampled the bank before a commit in w. At most one report is open, and a
-  // one-beat report can start and be done in the same cycle. A report done by w reaches its
-  // r_sched + T_R within the order-side hold, so only open and later reports are tracked.
-  logic [HOST_VISIBLE_DELAY-1:0] commit_recent;
-  logic report_open;
-  logic report_open_tracked;
-  logic start_tracked;
-  logic done_tracked;
-  logic [ReportTailWidth-1:0] tracked_tail;
-
-  assign start_tracked = commit_write || commit_recent != '0;
-  assign done_tracked  = report_open ? report_open_tracked || commit_write : start_tracked;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_recent       <= '0;
-      report_open         <= 1'b0;
-      report_open_tracked <= 1'b0;
-      tracked_tail        <= '0;
-    end else begin
-      commit_recent <= {commit_recent[HOST_VISIBLE_DELAY-2:0], commit_write};
-      if (report_frame.start && !(report_frame.done && !report_open)) begin
-        report_open         <= 1'b1;
-        report_open_tracked <= start_tracked;
-      end else if (report_frame.done) begin
-        report_open         <= 1'b0;
-        report_open_tracked <= 1'b0;
-      end else if (commit_write) begin
-        report_open_tracked <= report_open;
-      end
-      if (report_frame.done && done_tracked) begin
-        tracked_tail <= ReportTailWidth'(T_R - 2);
-      end else if (tracked_tail != '0) begin
-        tracked_tail <= tracked_tail - 1'b1;
-      end
-    end
-  end
-
-  assign report_hold = report_open_tracked || tracked_tail != '0;
-  assign shadow_hold = order_hold || report_hold;
+  assign status.active_bank = active_bank;
 
   // tables
   logic [TABLE_INDEX_WIDTH-1:0] table_index;
@@ -342,7 +280,7 @@ module ptg_control
       .clk                (clk),
       .rst_n              (rst_n),
       .init_done          (ports_ready_q),
-      .active_bank        (active_bank_q),
+      .active_bank        (active_bank),
       .shadow_hold        (shadow_hold),
       .command_valid      (command_valid),
       .command_write      (write_data[0]),
@@ -380,176 +318,41 @@ module ptg_control
       .throttle_table     (throttle_table)
   );
 
-  // report fields are taken with the keys and used when the report's price is valid
-  logic [2:0] report_kind;
-  logic [TEMPLATE_INDEX_WIDTH-1:0] report_template_index;
-  logic [SESSION_WIDTH-1:0] report_session_id;
-  logic report_template_parity_error;
-  logic report_session_parity_error;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      report_kind                  <= '0;
-      report_template_index        <= '0;
-      report_session_id            <= '0;
-      report_template_parity_error <= 1'b0;
-      report_session_parity_error  <= 1'b0;
-    end else if (report_record.key_valid) begin
-      report_kind                  <= report_record.kind;
-      report_template_index        <= report_record.template_index;
-      report_session_id            <= report_record.session;
-      report_template_parity_error <= report_record.template_parity_error;
-      report_session_parity_error  <= report_record.session_parity_error;
-    end else if (report_record.price_valid) begin
-      report_template_parity_error <= 1'b0;
-      report_session_parity_error  <= 1'b0;
-    end
-  end
-
-  // parity events, logged in this order: order, report template or session, report state entry,
-  // list maintenance, free list, cancel layout, host read
-  logic order_parity_hit;
-  logic report_parity_hit;
-  logic state_parity_hit;
-  logic list_parity_hit;
-  logic free_parity_hit;
-  logic cancel_parity_hit;
-  logic first_valid;
-  table_e first_table;
-  logic [TABLE_INDEX_WIDTH-1:0] first_index;
-
-  assign order_parity_hit = order_parity.event_valid;
-  assign report_parity_hit = report_record.price_valid
-      && (report_template_parity_error || report_session_parity_error);
-  assign state_parity_hit = report_parity.event_valid;
-  assign list_parity_hit = list_parity.event_valid;
-  assign free_parity_hit = free_parity.event_valid;
-  assign cancel_parity_hit = cancel_parity_event;
-
-  always_comb begin
-    first_valid = 1'b1;
-    first_table = host_parity_table;
-    first_index = host_parity_index;
-    if (order_parity_hit) begin
-      first_table = order_parity.table_id;
-      first_index = order_parity.index;
-    end else if (report_parity_hit) begin
-      first_table = report_template_parity_error ? TABLE_REPORT_TEMPLATE : TABLE_SESSION_CONFIG;
-      first_index = report_template_parity_error ? TABLE_INDEX_WIDTH'(report_template_index)
-          : TABLE_INDEX_WIDTH'(report_session_id);
-    end else if (state_parity_hit) begin
-      first_table = report_parity.table_id;
-      first_index = report_parity.index;
-    end else if (list_parity_hit) begin
-      first_table = list_parity.table_id;
-      first_index = list_parity.index;
-    end else if (free_parity_hit) begin
-      first_table = free_parity.table_id;
-      first_index = free_parity.index;
-    end else if (cancel_parity_hit) begin
-      first_table = cancel_parity_table;
-      first_index = cancel_parity_index;
-    end else if (!host_parity_event) begin
-      first_valid = 1'b0;
-    end
-  end
-
-  logic [2:0] parity_add_q;
-  logic first_valid_q;
-  table_e first_table_q;
-  logic [TABLE_INDEX_WIDTH-1:0] first_index_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      parity_add_q  <= '0;
-      first_valid_q <= 1'b0;
-      first_table_q <= TABLE_ORDER_TEMPLATE;
-      first_index_q <= '0;
-    end else begin
-      parity_add_q  <= 3'(order_parity_hit) + 3'(report_parity_hit) + 3'(state_parity_hit)
-          + 3'(list_parity_hit) + 3'(free_parity_hit) + 3'(cancel_parity_hit)
-          + 3'(host_parity_event);
-      first_valid_q <= first_valid;
-      first_table_q <= first_table;
-      first_index_q <= first_index;
-    end
-  end
-
-  // COUNTER_CLEAR reaches each counter through its own registered copy, a cycle after the write.
-  // The counter then restarts from the increment of that cycle, so the events counted are the
-  // same as for a clear in the write cycle.
-  localparam int ClearVerdict = 0;
-  localparam int ClearReportsInvalid = NUM_REASONS;
-  localparam int ClearReportsUnknown = NUM_REASONS + 1;
-  localparam int ClearReportsByKind = NUM_REASONS + 2;
-  localparam int ClearParity = ClearReportsByKind + NUM_REPORT_KINDS;
-  localparam int ClearCancels = ClearParity + 1;
-  localparam int ClearCopies = ClearCancels + 1;
-
-  logic [ClearCopies-1:0] clear_copy;
-
-  (* keep *)
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_copy <= '0;
-    end else begin
-      clear_copy <= {ClearCopies{counter_clear}};
-    end
-  end
-
-  // parity count and log
+  // parity count, log and injection
   logic [31:0] parity_count;
   logic log_valid;
   table_e log_table;
   logic [TABLE_INDEX_WIDTH-1:0] log_index;
-  logic parity_logged;
+  logic parity_unlogged;
 
-  assign parity_logged = first_valid_q && !log_valid && !parity_log_write;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      parity_count <= '0;
-    end else if (clear_copy[ClearParity]) begin
-      parity_count <= 32'(parity_add_q);
-    end else begin
-      parity_count <= parity_count + 32'(parity_add_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      log_valid <= 1'b0;
-      log_table <= TABLE_ORDER_TEMPLATE;
-      log_index <= '0;
-    end else if (parity_log_write) begin
-      log_valid <= 1'b0;
-      log_table <= TABLE_ORDER_TEMPLATE;
-      log_index <= '0;
-    end else if (parity_logged) begin
-      log_valid <= 1'b1;
-      log_table <= first_table_q;
-      log_index <= first_index_q;
-    end
-  end
-
-  // parity injection
-  logic [4:0] inject_table_q;
-  logic inject_arm_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      inject_table_q <= '0;
-      inject_arm_q   <= 1'b0;
-    end else if (parity_inject_write) begin
-      inject_table_q <= write_data[4:0];
-      inject_arm_q   <= write_data[8];
-    end else if (inject_taken) begin
-      inject_arm_q <= 1'b0;
-    end
-  end
-
-  assign inject_arm   = inject_arm_q;
-  assign inject_table = inject_table_q;
+  ptg_parity_log u_parity_log (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .counter_clear      (counter_clear),
+      .log_write          (parity_log_write),
+      .inject_write       (parity_inject_write),
+      .inject_write_table (write_data[4:0]),
+      .inject_write_arm   (write_data[8]),
+      .parity_count       (parity_count),
+      .log_valid          (log_valid),
+      .log_table          (log_table),
+      .log_index          (log_index),
+      .first_unlogged     (parity_unlogged),
+      .inject_arm         (inject_arm),
+      .inject_table       (inject_table),
+      .inject_taken       (inject_taken),
+      .order_parity       (order_parity),
+      .report_parity      (report_parity),
+      .list_parity        (list_parity),
+      .free_parity        (free_parity),
+      .report_record      (report_record),
+      .cancel_parity_event(cancel_parity_event),
+      .cancel_parity_table(cancel_parity_table),
+      .cancel_parity_index(cancel_parity_index),
+      .host_parity_event  (host_parity_event),
+      .host_parity_table  (host_parity_table),
+      .host_parity_index  (host_parity_index)
+  );
 
   // interrupts
   logic irq_parity;
@@ -567,8 +370,7 @@ module ptg_control
     end else begin
       // A log clear in the same cycle must not swallow the interrupt of an event that found the
       // log empty.
-      irq_parity <= (irq_parity && !(irq_status_write && write_data[0]))
-          || (first_valid_q && !log_valid);
+      irq_parity <= (irq_parity && !(irq_status_write && write_data[0])) || parity_unlogged;
       irq_kill <= (irq_kill && !(irq_status_write && write_data[1])) || kill.changed;
       irq_pass_done <= (irq_pass_done && !(irq_status_write && write_data[2]))
           || (MASS_CANCEL_EN && pass_status.pass_done);
@@ -597,96 +399,25 @@ module ptg_control
   assign kill.status_account = kill_account_index;
 
   // event counters
-  logic [NUM_REASONS-1:0] verdict_hit;
-  logic report_invalid_hit;
-  logic state_invalid_hit;
-  logic report_unknown_hit;
-  logic [NUM_REPORT_KINDS-1:0] report_kind_hit;
-  logic cancel_built_hit;
-  logic [31:0] verdict_count[NUM_REASONS];
-  logic [31:0] reports_invalid;
-  logic [31:0] reports_unknown;
-  logic [31:0] reports_by_kind[NUM_REPORT_KINDS];
-  logic [31:0] cancels_generated;
+  logic [CounterWords-1:0][31:0] counter_words;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      verdict_hit        <= '0;
-      report_invalid_hit <= 1'b0;
-      state_invalid_hit  <= 1'b0;
-      report_unknown_hit <= 1'b0;
-      report_kind_hit    <= '0;
-      cancel_built_hit   <= 1'b0;
-    end else begin
-      for (int r = 0; r < NUM_REASONS; r++) begin
-        verdict_hit[r] <= verdict.valid && verdict.reason == reason_e'(r);
-      end
-      report_invalid_hit <= report_record.price_valid && report_record.report_invalid;
-      state_invalid_hit  <= report_event.invalid;
-      report_unknown_hit <= report_event.unknown;
-      for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
-        report_kind_hit[k] <= report_record.price_valid && !report_record.report_invalid
-            && int'(report_kind) == k;
-      end
-      cancel_built_hit <= MASS_CANCEL_EN && pass_status.cancel_built;
-    end
-  end
-
-  // a counter's base is zero in the cycle of its clear copy
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int r = 0; r < NUM_REASONS; r++) begin
-        verdict_count[r] <= '0;
-      end
-      reports_invalid <= '0;
-      reports_unknown <= '0;
-      for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
-        reports_by_kind[k] <= '0;
-      end
-      cancels_generated <= '0;
-    end else begin
-      for (int r = 0; r < NUM_REASONS; r++) begin
-        verdict_count[r] <= (clear_copy[ClearVerdict+r] ? '0 : verdict_count[r])
-            + 32'(verdict_hit[r]);
-      end
-      reports_invalid <= (clear_copy[ClearReportsInvalid] ? '0 : reports_invalid)
-          + 32'(report_invalid_hit) + 32'(state_invalid_hit);
-      reports_unknown <= (clear_copy[ClearReportsUnknown] ? '0 : reports_unknown)
-          + 32'(report_unknown_hit);
-      for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
-        reports_by_kind[k] <= (clear_copy[ClearReportsByKind+k] ? '0 : reports_by_kind[k])
-            + 32'(report_kind_hit[k]);
-      end
-      cancels_generated <= (clear_copy[ClearCancels] ? '0 : cancels_generated)
-          + 32'(cancel_built_hit);
-    end
-  end
+  ptg_counters #(
+      .COUNTER_WORDS(CounterWords)
+  ) u_counters (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .counter_clear(counter_clear),
+      .cancel_built (MASS_CANCEL_EN && pass_status.cancel_built),
+      .verdict      (verdict),
+      .report_record(report_record),
+      .report_event (report_event),
+      .counter_words(counter_words)
+  );
 
   // read mux, registered in the host interface
-  localparam int CounterWords = 64;
-  localparam int VerdictWord = int'(OffsetVerdictCount[7:2]);
-  localparam int CancelsGeneratedWord = int'(OffsetCancelsGenerated[7:2]);
-  localparam int ReportsInvalidWord = int'(OffsetReportsInvalid[7:2]);
-  localparam int ReportsUnknownWord = int'(OffsetReportsUnknown[7:2]);
-  localparam int ReportsByKindWord = int'(OffsetReportsByKind[7:2]);
-
   typedef logic [31:0][31:0] staging_words_t;
 
-  logic [CounterWords-1:0][31:0] counter_words;
   staging_words_t staging_words;
-
-  always_comb begin
-    counter_words = '0;
-    for (int r = 0; r < NUM_REASONS; r++) begin
-      counter_words[VerdictWord+r] = verdict_count[r];
-    end
-    counter_words[CancelsGeneratedWord] = cancels_generated;
-    counter_words[ReportsInvalidWord]   = reports_invalid;
-    counter_words[ReportsUnknownWord]   = reports_unknown;
-    for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
-      counter_words[ReportsByKindWord+k] = reports_by_kind[k];
-    end
-  end
 
   assign staging_words = staging_words_t'(1024'(staging));
 
@@ -699,12 +430,12 @@ module ptg_control
       OffsetFeatures: read_data = FeaturesValue;
       OffsetControl, OffsetCommit, OffsetTableControl, OffsetKillControl: read_data = '0;
       OffsetStatus:
-      read_data = {27'd0, table_parity, shadow_hold, table_busy, active_bank_q, ports_ready_q};
+      read_data = {27'd0, table_parity, shadow_hold, table_busy, active_bank, ports_ready_q};
       OffsetIrqStatus: read_data = 32'(irq_status);
       OffsetIrqMask: read_data = 32'(irq_mask);
       OffsetParityCount: read_data = parity_count;
       OffsetParityLog: read_data = {log_valid, 2'd0, log_table, 4'd0, log_index};
-      OffsetParityInject: read_data = {23'd0, inject_arm_q, 3'd0, inject_table_q};
+      OffsetParityInject: read_data = {23'd0, inject_arm, 3'd0, inject_table};
       OffsetTableIndex: read_data = 32'(table_index);
       OffsetKillStatus:
       read_data = {

@@ -51,6 +51,9 @@ rtl/ptg_audit.sv
 rtl/ptg_axil.sv
 rtl/ptg_cancel_layout_read.sv
 rtl/ptg_table_access.sv
+rtl/ptg_shadow_bank.sv
+rtl/ptg_parity_log.sv
+rtl/ptg_counters.sv
 rtl/ptg_control.sv
 rtl/ptg_free_list.sv
 rtl/ptg_book_index.sv

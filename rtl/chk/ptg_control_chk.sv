@@ -4,13 +4,7 @@ module ptg_control_chk
     input logic                           clk,
     input logic                           rst_n,
     input logic                           commit_write,
-    input logic                           active_bank,
     input logic                           shadow_hold,
-    input logic                           order_hold,
-    input logic                           report_hold,
-    input logic                           report_start,
-    input logic                           report_done,
-    input logic                           report_open,
     input logic                           banked_write,
     input logic                           init_start,
     input logic                           init_done,
@@ -26,89 +20,23 @@ module ptg_control_chk
     input logic   [    STAGING_WIDTH-1:0] request_data,
     input logic                           ack,
     input logic   [                  5:0] owner_requests,
-    input logic                           log_valid,
-    input logic                           parity_log_write,
-    input logic                           inject_arm,
-    input logic                           inject_taken,
-    input logic                           parity_inject_write,
     input logic                           irq,
     input logic                           kill_changed,
     input logic                           irq_kill,
     input logic                           kill_write,
     input logic                           write_valid,
     input logic   [                 11:0] write_address,
-    input logic                           counter_clear,
-    input logic                           clear_copy_all,
-    input logic                           clear_copy_any,
     input logic                           flop_select,
     input logic                           flop_execute
 );
 
-  // banks
-  bank_flips_on_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
-      active_bank
-  ) |-> $past(
-      commit_write, HOST_VISIBLE_DELAY
-  ));
-
-  commit_flips_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_write |-> ##HOST_VISIBLE_DELAY $changed(
-      active_bank
-  ));
-
-  hold_after_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_write |=> order_hold [* SHADOW_HOLD_CYCLES]);
-
-  hold_is_order_or_report :
-  assert property (@(posedge clk) disable iff (!rst_n) shadow_hold == (order_hold || report_hold));
-
-  // cycles since the last commit, saturating
-  int since_commit;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) since_commit <= SHADOW_HOLD_CYCLES + 2;
-    else if (commit_write) since_commit <= 1;
-    else if (since_commit <= SHADOW_HOLD_CYCLES + 1) since_commit <= since_commit + 1;
-  end
-
-  hold_only_after_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      order_hold |-> since_commit <= SHADOW_HOLD_CYCLES);
-
-  hold_ends_after_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
-      order_hold
-  ) |-> since_commit == SHADOW_HOLD_CYCLES + 1);
-
-  // reports: at most one open, and the hold of a report ends in its r_sched + T_R
-  one_open_report :
-  assert property (@(posedge clk) disable iff (!rst_n) report_start && report_open |-> report_done);
-
-  done_of_open_report :
-  assert property (@(posedge clk) disable iff (!rst_n) report_done |-> report_open || report_start);
-
-  // report dones of the last T_R - 1 cycles, bit k the done of k + 1 cycles ago
-  logic [T_R-2:0] done_history;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) done_history <= '0;
-    else done_history <= {done_history[T_R-3:0], report_done};
-  end
-
-  report_hold_ends_at_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(report_hold) |-> done_history[T_R-2]);
-
-  report_hold_needs_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      report_hold
-  ) |-> since_commit <= HOST_VISIBLE_DELAY + 1);
-
+  // banked writes never land during the hold
   no_banked_write_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_write |=> !banked_write [* SHADOW_HOLD_CYCLES]);
+
+  banked_write_outside_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) banked_write |-> !shadow_hold);
 
   // init
   // rst_n history, so that the start pulse can be placed against the end of reset
@@ -162,18 +90,6 @@ module ptg_control_chk
       owner_requests
   ) && (owner_requests != '0) == request);
 
-  // parity log and injection
-  log_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      log_valid && !parity_log_write |=> log_valid);
-
-  arm_cleared_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
-      inject_arm
-  ) |-> $past(
-      inject_taken || parity_inject_write
-  ));
-
   // kill
   kill_change_raises_irq :
   assert property (@(posedge clk) disable iff (!rst_n) kill_changed |=> irq_kill);
@@ -181,13 +97,6 @@ module ptg_control_chk
   kill_write_decoded :
   assert property (@(posedge clk) disable iff (!rst_n)
       kill_write |-> write_valid && write_address == 12'h200);
-
-  // counter clear copies
-  clear_reaches_every_counter :
-  assert property (@(posedge clk) disable iff (!rst_n) counter_clear |=> clear_copy_all);
-
-  clear_copy_from_write :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_copy_any |-> $past(counter_clear));
 
   // flop tables are selected in the cycle after execute only
   flop_select_after_execute :
@@ -202,13 +111,7 @@ bind ptg_control ptg_control_chk u_ptg_control_chk (
     .clk(clk),
     .rst_n(rst_n),
     .commit_write(commit_write),
-    .active_bank(active_bank_q),
     .shadow_hold(shadow_hold),
-    .order_hold(order_hold),
-    .report_hold(report_hold),
-    .report_start(report_frame.start),
-    .report_done(report_frame.done),
-    .report_open(report_open),
     .banked_write       (u_table_access.execute && u_table_access.access_write
         && u_table_access.access_banked),
     .init_start(init_start_q),
@@ -232,20 +135,12 @@ bind ptg_control ptg_control_chk u_ptg_control_chk (
       lists_table.request,
       throttle_table.request
     }),
-    .log_valid(log_valid),
-    .parity_log_write(parity_log_write),
-    .inject_arm(inject_arm_q),
-    .inject_taken(inject_taken),
-    .parity_inject_write(parity_inject_write),
     .irq(irq),
     .kill_changed(kill.changed),
     .irq_kill(irq_kill),
     .kill_write(kill.write),
     .write_valid(write_valid),
     .write_address(write_address),
-    .counter_clear(counter_clear),
-    .clear_copy_all(&clear_copy),
-    .clear_copy_any(|clear_copy),
     .flop_select(u_table_access.flop_select),
     .flop_execute(u_table_access.execute && u_table_access.access_flop)
 );

@@ -14,11 +14,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_record_if.sv" -match "*layout*"
 // No unit of this build reads the side of a verdict.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*side*"
 
-// The staging window is wider than every entry: no owner fills the read bits above the widest
-// entry, and the write bits above the widest writable entry reach only the control checker.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_table_if.sv" -match "*read_data*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_table_if.sv" -match "*write_data*"
-
 // Verdict fields of the audit record, which the build without the audit stream leaves unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*account*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*instrument*"
@@ -53,7 +48,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ptg_book_pkg.sv" -match "*'candidate'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/ptg_book.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/ptg_book_report.sv"
 
-// KILL_CONTROL bits 15 to 4 are reserved.
+// KILL_CONTROL bits 15 to 4 are reserved, and without mass cancel bit 3 (MASS_CANCEL) is ignored.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_kill_host_if.sv" -match "*write_data*"
 
 // Without the mass-cancel generator the walker, the builder and their ports are absent, so the
@@ -63,8 +58,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_walk_kill_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_walk_list_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_walk_order_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_cancel_order_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_cancel_layout_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_cancel_record_if.sv"
+
+// The cancel-layout read is tied off without the mass-cancel generator. With it, the builder takes
+// the answer at its fixed latency, so only the checkers read the response strobe and the layout,
+// and it uses only the field descriptors, kind and side codes of the cancel template.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_cancel_layout_if.sv"
 
 // The report-side config read carries the whole account number, and the lookup uses its index
 // bits.

@@ -19,10 +19,16 @@ rtl/if/ptg_walk_kill_if.sv
 rtl/ptg_axil.sv
 rtl/ptg_cancel_layout_read.sv
 rtl/ptg_table_access.sv
+rtl/ptg_shadow_bank.sv
+rtl/ptg_parity_log.sv
+rtl/ptg_counters.sv
 rtl/ptg_control.sv
 rtl/ptg_kill.sv
 rtl/chk/ptg_axil_chk.sv
 rtl/chk/ptg_cancel_layout_read_chk.sv
+rtl/chk/ptg_shadow_bank_chk.sv
+rtl/chk/ptg_parity_log_chk.sv
+rtl/chk/ptg_counters_chk.sv
 rtl/chk/ptg_control_chk.sv
 rtl/chk/ptg_kill_chk.sv
 dv/unit/control/tb_ptg_control.sv

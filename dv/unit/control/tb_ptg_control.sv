@@ -1940,8 +1940,10 @@ module tb_ptg_control #(
         free_parity.event_valid      <= 1'b1;
         @(posedge clk);
         check(
-            u_dut.host_parity_event && u_dut.order_parity_hit && u_dut.report_parity_hit
-              && u_dut.state_parity_hit && u_dut.list_parity_hit && u_dut.free_parity_hit,
+            u_dut.u_parity_log.host_parity_event && u_dut.u_parity_log.order_parity_hit
+              && u_dut.u_parity_log.report_parity_hit
+              && u_dut.u_parity_log.state_parity_hit && u_dut.u_parity_log.list_parity_hit
+              && u_dut.u_parity_log.free_parity_hit,
             "the six parity events are not in one cycle");
         report_record.price_valid <= 1'b0;
         order_parity.event_valid  <= 1'b0;
@@ -2290,6 +2292,137 @@ module tb_ptg_control #(
     wait_hold_end();
     frame_start_at.delete();
     frame_done_at.delete();
+  endtask
+
+  // A report stops in mid-message across two commits. The hold, and a banked write that meets
+  // it, last until the report is done, while no other host access waits.
+  task automatic test_long_report_hold();
+    localparam int Index = 11;
+    localparam int SecondCommitOffset = 2000;
+    localparam int DoneOffset = 5000;
+    longint unsigned w;
+    longint unsigned second;
+    longint unsigned done;
+    longint unsigned hold_last;
+    longint unsigned command_cycle;
+    longint unsigned visible;
+    longint unsigned changed;
+    logic bank;
+    logic [31:0] value;
+    words_t words;
+    template_t report_entry;
+    template_t shadow_entry;
+    int unsigned hold_reads;
+    int unsigned saved_gap;
+    saved_gap = valid_gap_max;
+    valid_gap_max = 0;
+
+    // the report samples bank, and the commit makes !bank active
+    current_bank(bank);
+    frame_start_at[cycle+3] = 1'b1;
+    repeat (4) @(posedge clk);
+    commit(w);
+    done = w + longint'(DoneOffset);
+    frame_done_at[done] = 1'b1;
+    hold_last = done + longint'(T_R) - 2;
+    report_templates.bank <= bank;
+    @(posedge clk);
+    report_entry = report_templates.entry[Index];
+
+    // registers, kills, a state-table write and reads of both banks go ahead during the hold
+    while (cycle < w + longint'(SHADOW_HOLD_CYCLES) + 10) @(posedge clk);
+    read_value(RegStatus, value);
+    check(value[StatusShadowHold] && !value[StatusTableBusy], $sformatf(
+          "long hold: STATUS %08h after the order-side hold", value));
+    write_ok(RegIrqMask, 32'h4);
+    read_expect(RegIrqMask, 32'h4, Okay);
+    write_ok(RegIrqMask, 32'h0);
+    kill_write(0, 0, 1'b1, 1'b0);
+    repeat (KILL_VISIBLE_DELAY + 2) @(posedge clk);
+    kill_read_check(RegKillStatus);
+    kill_write(0, 0, 1'b0, 1'b0);
+    repeat (KILL_VISIBLE_DELAY + 2) @(posedge clk);
+    kill_read_check(RegKillStatus);
+    write_ok(RegIrqStatus, 32'h2);
+    table_write(7, 3, random_words(), 1'b0);
+    table_read_check(7, 3, 1'b0);
+    table_read_check(1, Index, 1'b0);
+    table_read_check(1, Index, 1'b1);
+    read_value(RegStatus, value);
+    check(value[StatusShadowHold] && !value[StatusTableBusy], $sformatf(
+          "long hold: STATUS %08h after the other accesses", value));
+
+    // a banked write to the report's bank waits, and another command is refused
+    words = random_words();
+    stage_words(words);
+    write_ok(RegTableIndex, 32'(Index));
+    write_ok(RegTableControl, {19'd0, 5'd1, 6'd0, 1'b0, 1'b1});
+    command_cycle = last_write_cycle;
+    read_value(RegStatus, value);
+    check(value[StatusShadowHold] && value[StatusTableBusy], $sformatf(
+          "long hold: STATUS %08h with a banked write waiting", value));
+    table_command(7, 3, 1'b0, 1'b0, Slverr);
+    table_command(7, 3, 1'b1, 1'b0, Slverr);
+    table_command(1, Index, 1'b0, 1'b1, Slverr);
+    stage_words(random_words());
+
+    // a second commit flips the bank back, and the write still waits
+    while (cycle < w + longint'(SecondCommitOffset)) @(posedge clk);
+    commit(second);
+    while (cycle < second + longint'(HOST_VISIBLE_DELAY) + 2) @(posedge clk);
+    read_value(RegStatus, value);
+    check(value[StatusActiveBank] == bank && value[StatusShadowHold] && value[StatusTableBusy],
+          $sformatf("long hold: STATUS %08h after the second commit", value));
+
+    // the hold ends at the report's r_sched + T_R, and the write lands in the shadow bank of
+    // the second commit
+    visible = hold_last + 3;
+    changed = 0;
+    hold_reads = 0;
+    report_templates.bank <= !bank;
+    @(posedge clk);
+    shadow_entry = report_templates.entry[Index];
+    fork
+      while (cycle < visible + 10) begin
+        longint unsigned r;
+        read_value(RegStatus, value);
+        r = last_read_cycle;
+        if (r + 40 >= hold_last) hold_reads++;
+        check(value[StatusShadowHold] == (r <= hold_last), $sformatf(
+              "long hold: SHADOW_HOLD %0d read in w + %0d, hold expected to w + %0d",
+              value[StatusShadowHold],
+              r - w,
+              hold_last - w
+              ));
+        if (r <= hold_last) begin
+          check(value[StatusTableBusy], $sformatf(
+                "long hold: TABLE_BUSY clear in w + %0d during the hold", r - w));
+        end
+      end
+      while (cycle < visible + 10) begin
+        @(posedge clk);
+        if (changed == 0 && report_templates.entry[Index] !== shadow_entry) changed = cycle;
+      end
+    join
+    check(changed == visible, $sformatf(
+          "long hold: write seen in w + %0d, expected w + %0d (command in w + %0d)",
+          changed - w,
+          visible - w,
+          command_cycle - w
+          ));
+    check(hold_reads > 3, "long hold: too few STATUS reads near the end of the hold");
+    model_set(1, !bank, Index, words, 1'b0);
+    wait_idle();
+
+    // the report's bank never changed
+    report_templates.bank <= bank;
+    @(posedge clk);
+    check(report_templates.entry[Index] === report_entry, "long hold: the report's bank changed");
+    table_read_check(1, Index, 1'b1);
+    table_read_check(1, Index, 1'b0);
+    frame_start_at.delete();
+    frame_done_at.delete();
+    valid_gap_max = saved_gap;
   endtask
 
   task automatic test_report_hold();
@@ -3208,6 +3341,8 @@ module tb_ptg_control #(
     $display("control: state tables done, %0d checks failed", failed);
     test_report_hold();
     $display("control: report shadow hold done, %0d checks failed", failed);
+    test_long_report_hold();
+    $display("control: long report hold done, %0d checks failed", failed);
     test_layout_port();
     $display("control: cancel-layout port done, %0d checks failed", failed);
     test_pass_status();

@@ -168,8 +168,8 @@ egress equals the ingress minus rejects plus generated cancels.
 - The live-count wrap with 65,536 orders on one pair is not tested, and the branch of the race
   rule in which the gate may count a report as unknown is not exercised at the top level.
 - The write queues of the book index, the order store and the free list repeat one structure that a
-  shared module could serve. `ptg_control.sv` and `ptg_scope_lists.sv` are above the usual split
-  size of about 600 lines of logic.
+  shared module could serve. `ptg_scope_lists.sv` is above the usual split size of about 600 lines
+  of logic.
 - Each 65,536 x 17-bit scope-list link table fills only half of the width of its 2,048 x 39 macros.
 - `book_full_size`, the book unit test at default sizes, runs with the status `known-issue`. Its
   last complete run failed one of the testbench's own stimulus bins (no host read met a bad index
