@@ -807,6 +807,16 @@ module tb_ptg_book
     foreach (bad_ways[position]) read_entry(TABLE_BOOK_INDEX, bad_ways[position]);
   endtask
 
+  // a directed read of one bad entry, so that every run reads one whatever the rounds hit
+  task automatic read_forced_bad(table_e table_id, int index);
+    invert_parity(table_id, index);
+    mark_bad(table_id, index);
+    read_entry(table_id, index);
+    restore_parity(table_id, index);
+    if (table_id == TABLE_ORDER_STORE) model.store_bad[index] = 1'b0;
+    else model.way_bad[index] = 1'b0;
+  endtask
+
   task automatic repair_parity();
     foreach (model.store_bad[slot]) begin
       if (model.store_bad[slot]) begin
@@ -1497,6 +1507,8 @@ module tb_ptg_book
           round, cycle, message_count, report_count, model.live_orders(), failed);
     end
     quiesce();
+    read_forced_bad(TABLE_BOOK_INDEX, $urandom_range(WayEntries - 1, 0));
+    read_forced_bad(TABLE_ORDER_STORE, $urandom_range(NUM_ORDERS - 1, 0));
     read_all("final");
 
     // every bad free-list word the queue has passed was dropped with one event
