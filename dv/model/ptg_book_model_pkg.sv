@@ -88,6 +88,7 @@ package ptg_book_model_pkg;
     book_link_t account_head[];
     book_exposure_t exposure[];
     book_pair_t position[];
+    bit position_used[];
 
     function new(int num_orders, int num_accounts, int num_position_buckets, int num_book_buckets);
       this.num_orders = num_orders;
@@ -112,6 +113,7 @@ package ptg_book_model_pkg;
       account_head = new[num_accounts];
       exposure = new[num_accounts];
       position = new[num_position_buckets * Ways];
+      position_used = new[num_position_buckets * Ways];
       foreach (index[i]) index[i] = '{1'b0, 0, 64'h0, 0};
       foreach (store[i]) store[i] = '{default: '0};
       foreach (session_next[i]) begin
@@ -314,7 +316,10 @@ package ptg_book_model_pkg;
       store[slot] = o;
       if (pair < 0) begin
         pair = free_pair_way(account, instrument);
-        if (pair >= 0) position[pair] = '{1'b1, 16'(account), 16'(instrument), 16'h0, 64'h0, 48'h0, 1'b0};
+        if (pair >= 0) begin
+          position[pair] = '{1'b1, 16'(account), 16'(instrument), 16'h0, 64'h0, 48'h0, 1'b0};
+          position_used[pair] = 1'b1;
+        end
       end
       if (pair >= 0) position[pair].live_count += 16'h1;
       link(slot);

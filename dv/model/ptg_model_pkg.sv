@@ -474,6 +474,21 @@ package ptg_model_pkg;
     int racy_reports;
     string racy_first;
 
+    // with racy_either set, a report under the race rule waits in racy_open until the test has
+    // read which of the two allowed outcomes the gate chose
+    bit racy_either;
+    ptg_verdict racy_open[$];
+    bit last_command_banked_write;
+
+    // a banked write that met the report-side hold lands in the bank that is the shadow bank when
+    // the hold ends, which a further COMMIT during the hold changes
+    bit held_write_valid;
+    int held_write_table;
+    int held_write_index;
+    image_t held_write_image;
+    bit held_write_bad;
+    longint held_write_landed;
+
     // host-visible registers
     bit [31:0] staging[STAGING_WORDS];
     bit [19:0] table_index;
@@ -534,6 +549,10 @@ package ptg_model_pkg;
       state_staging = 1'b0;
       foreach (staging_care[i]) staging_care[i] = '1;
       racy_reports = 0;
+      racy_open.delete();
+      last_command_banked_write = 1'b0;
+      held_write_valid = 1'b0;
+      held_write_landed = LongintMin;
       foreach (staging[i]) staging[i] = '0;
       table_index = '0;
       irq_status = '0;
@@ -632,6 +651,12 @@ package ptg_model_pkg;
           if (data[0] && !host_writable(table_id)) return RespSlverr;
           if (init_state == 0) return RespSlverr;
           if (init_state == 1) return -1;
+          if (held_write_valid)
+            return report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) == 1 ?
+                RespSlverr : -1;
+          if (held_write_landed != LongintMin && cycle - held_write_landed <= TableAccessLimit &&
+              idle_seen < held_write_landed)
+            return -1;
           if (cycle - last_table_command <= TableAccessLimit + ShadowHoldCycles &&
               idle_seen < last_table_command)
             return -1;
@@ -701,6 +726,7 @@ package ptg_model_pkg;
       int expected;
       string error = "";
       address[1:0] = 2'b00;
+      land_held_write(cycle);
       expected = expected_write_response(cycle, address, data, strobe);
       if (expected >= 0 && response != 2'(expected))
         error = $sformatf("write 0x%03h data 0x%08h strobe %b in cycle %0d: response %0d, expected %0d",
@@ -738,10 +764,20 @@ package ptg_model_pkg;
       return error;
     endfunction
 
+    function void land_held_write(longint cycle);
+      if (!held_write_valid || cycle - last_commit <= ShadowHoldCycles + BankSwitchDelay) return;
+      if (report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) != 0) return;
+      tables.record(held_write_table, tables.host_bank(cycle, 1'b0), held_write_index, cycle,
+                    held_write_image, held_write_bad);
+      held_write_valid = 1'b0;
+      held_write_landed = cycle;
+    endfunction
+
     function void table_command(longint cycle, bit [31:0] data);
       int table_id = int'(data[12:8]);
       int index = int'(table_index);
       last_table_command = cycle;
+      last_command_banked_write = data[0] && ptg_tables::banked(table_id);
       foreach (staging_care[i]) staging_care[i] = '1;
       staging_uncertain = 1'b0;
       state_staging = 1'b0;
@@ -753,6 +789,13 @@ package ptg_model_pkg;
         w.image = staged_image();
         w.bad = take_inject(table_id);
         host_state_writes.push_back(w);
+      end else if (last_command_banked_write && last_commit < cycle &&
+                   report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) == 1) begin
+        held_write_valid = 1'b1;
+        held_write_table = table_id;
+        held_write_index = index;
+        held_write_image = staged_image();
+        held_write_bad = take_inject(table_id);
       end else if (data[0]) begin
         int bank = ptg_tables::banked(table_id) ? tables.host_bank(cycle, 1'b0) : 0;
         tables.record(table_id, bank, index, cycle, staged_image(), take_inject(table_id));
@@ -787,6 +830,7 @@ package ptg_model_pkg;
       bit [1:0] expected_response = RespOkay;
       bit [31:0] care = '1;
       address[1:0] = 2'b00;
+      land_held_write(cycle);
       if (address == RegStatus) begin
         bit table_known = idle_seen >= last_table_command ||
             cycle - last_table_command > TableAccessLimit + ShadowHoldCycles;
@@ -1400,11 +1444,32 @@ package ptg_model_pkg;
           racy_first = $sformatf("report kind %0d session %0d clordid %016h committed in cycle %0d, order inserted in %0d",
                                  v.kind, v.session, v.value[FIELD_CLORDID], cycle, o.inserted);
         racy_reports++;
+        if (racy_either) begin
+          racy_open.push_back(v);
+          return;
+        end
       end
+      apply_report(v, slot, cycle);
+    endfunction
+
+    function void apply_report(ptg_verdict v, int slot, longint cycle);
+      book_order_t o = book.store[slot];
       if (v.kind == REPORT_REPLACE_ACK && o.pending && !o.ended && cycle - o.replaced < RaceWindow)
         book.store[slot].fast_ack = 1'b1;
       book.report(slot, v.kind, v.value[FIELD_QUANTITY]);
       if (v.kind == REPORT_FILL) fill_credit(v, o.account);
+    endfunction
+
+    // the outcome the gate chose for the oldest open racy report, applied late because nothing
+    // else has touched its order, account or pair since its commit
+    function void settle_racy(bit applied);
+      ptg_verdict v = racy_open.pop_front();
+      if (applied) begin
+        apply_report(v, book.find_slot(v.session, v.value[FIELD_CLORDID]), v.commit);
+      end else begin
+        v.unknown = 1'b1;
+        reports_unknown++;
+      end
     endfunction
 
     // codes 24 to 26, with the session and account configs of the message's bank

@@ -304,7 +304,7 @@ package ptg_throttle_model_pkg;
 
     // 1 when SHADOW_HOLD must read set in a read accepted in this cycle, 0 when clear and -1 when
     // either is allowed, for a read past the order-side hold of every commit
-    function int shadow_hold(longint cycle, longint commits[$], int bank_delay);
+    function int shadow_hold(longint cycle, longint commits[$], int bank_delay, bit count = 1'b1);
       bit unsure = 1'b0;
       held_report_t recent[$];
       if (open) recent.push_back('{open_first_beat, ReportOpen});
@@ -316,19 +316,19 @@ package ptg_throttle_model_pkg;
       end
       foreach (commits[i]) begin
         longint w = commits[i];
-        if (w >= cycle || w < cycle - ReportKeep) continue;
+        if (w >= cycle) continue;
         foreach (recent[j]) begin
           // a report starting before the bank switch used the old bank
           if (recent[j].first_beat >= w + bank_delay || recent[j].ready <= w) continue;
           if (cycle + ReportHoldMargin < recent[j].ready) begin
-            held_reads++;
+            if (count) held_reads++;
             return 1;
           end
           unsure = 1'b1;
         end
       end
       if (unsure) return -1;
-      released_reads++;
+      if (count) released_reads++;
       return 0;
     endfunction
   endclass

@@ -16,4 +16,5 @@ dv/tb/ptg_stream_monitor.sv
 dv/tb/ptg_ref_driver.sv
 dv/tb/ptg_ref_monitor.sv
 dv/tb/ptg_axil_host.sv
+dv/tb/ptg_free_list_fault.sv
 dv/tb/tb_ptg_gate.sv

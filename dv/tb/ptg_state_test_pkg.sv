@@ -12,7 +12,15 @@ package ptg_state_test_pkg;
   localparam int IndexWords = 3;
   localparam int LinkWords = 4;
 
+  localparam int TableFreeList = 14;
+
   typedef bit [31:0] words_t[STAGING_WORDS];
+
+  // a free-list slot whose RAM words the bound fault checker inverts the parity of
+  int free_fault_slot = -1;
+  int free_fault_width;
+  int free_fault_depth;
+  int free_fault_words;
 
   // entries read back from the gate after a run
   typedef struct {
@@ -30,6 +38,7 @@ package ptg_state_test_pkg;
   } read_order_t;
 
   class ptg_state_tests extends ptg_tests;
+    int slot_span;
     int readback_mismatches;
     int entries_read;
     words_t data_scratch;
@@ -132,8 +141,15 @@ package ptg_state_test_pkg;
 
     // a live order of the model's book, or -1
     function int live_slot();
+      int span = model.num_orders;
+      // on a large book that a run fills only in part, draw from the slots handed out so far
+      if (span > 4096) begin
+        if (model.book.free_list.size() == 0) slot_span = span;
+        else if (model.book.free_list[0] + 64 > slot_span) slot_span = model.book.free_list[0] + 64;
+        if (slot_span > 0 && slot_span < span) span = slot_span;
+      end
       for (int i = 0; i < 64; i++) begin
-        int slot = rng.below(model.num_orders);
+        int slot = rng.below(span);
         if (model.book.store[slot].live) return slot;
       end
       return -1;
@@ -190,14 +206,55 @@ package ptg_state_test_pkg;
       wait_idle_status(accept, TableAccessLimit);
     endtask
 
-    // every state entry against the model, then the sums the book implies, from the read data
-    task readback_all(input bit with_index);
+    // the entries of one table to read back: all of them, or with a sample size the entries a
+    // run touched plus that many others drawn at random
+    function void pick_entries(int total, bit touched[int], int sample, output int picks[$]);
+      bit chosen[int];
+      picks.delete();
+      if (sample == 0) begin
+        for (int i = 0; i < total; i++) picks.push_back(i);
+        return;
+      end
+      chosen = touched;
+      for (int k = 0; k < sample; k++) chosen[rng.below(total)] = 1'b1;
+      foreach (chosen[i]) picks.push_back(i);
+    endfunction
+
+    // slots, index ways, pairs and accounts that the model shows were ever written
+    function void touched_entries(output bit slots[int], output bit ways[int],
+                                  output bit pairs[int], output bit accounts[int]);
+      slots.delete();
+      ways.delete();
+      pairs.delete();
+      accounts.delete();
+      foreach (account_pool[a]) accounts[account_pool[a]] = 1'b1;
+      foreach (model.book.store[slot]) begin
+        book_order_t o = model.book.store[slot];
+        if (o.inserted == 0 && !o.live) continue;
+        slots[slot] = 1'b1;
+        accounts[o.account] = 1'b1;
+      end
+      foreach (model.book.position_used[i]) if (model.book.position_used[i]) pairs[i] = 1'b1;
+      foreach (model.book.index[i])
+        if (model.book.index[i].valid || model.book.index[i].clordid != 0) ways[i] = 1'b1;
+    endfunction
+
+    // state entries against the model, then the sums the book implies, from the read data
+    task readback_all(input bit with_index, input int sample = 0);
       words_t data;
-      read_order_t orders_read[];
-      bit [47:0] exposure_quantity[][2];
-      bit [63:0] exposure_notional[][2];
-      bit [47:0] sum_quantity[][2];
-      bit [63:0] sum_notional[][2];
+      read_order_t orders_read[int];
+      bit [47:0] exposure_quantity[int][2];
+      bit [63:0] exposure_notional[int][2];
+      bit [47:0] sum_quantity[int][2];
+      bit [63:0] sum_notional[int][2];
+      bit touched_slots[int];
+      bit touched_ways[int];
+      bit touched_pairs[int];
+      bit touched_accounts[int];
+      int slot_picks[$];
+      int way_picks[$];
+      int pair_picks[$];
+      int account_picks[$];
       int pair_count;
       int live = 0;
       int linked;
@@ -206,23 +263,27 @@ package ptg_state_test_pkg;
       longint start = vif.cycle;
       readback_mismatches = 0;
       entries_read = 0;
-      orders_read = new[model.num_orders];
-      exposure_quantity = new[num_accounts];
-      exposure_notional = new[num_accounts];
-      sum_quantity = new[num_accounts];
-      sum_notional = new[num_accounts];
+      if (sample > 0) touched_entries(touched_slots, touched_ways, touched_pairs, touched_accounts);
+      pick_entries(num_accounts, touched_accounts, sample, account_picks);
+      pick_entries(model.num_orders, touched_slots, sample, slot_picks);
+      pick_entries(Ways * model.num_position_buckets, touched_pairs, sample, pair_picks);
+      pick_entries(2 * Ways * model.num_book_buckets, touched_ways, sample, way_picks);
 
-      for (int a = 0; a < num_accounts; a++) begin
+      foreach (account_picks[k]) begin
+        int a = account_picks[k];
         check_entry(TableAccountExposure, a, ExposureWords, data);
         exposure_quantity[a][0] = {data[1][15:0], data[0]};
         exposure_quantity[a][1] = {data[3][15:0], data[2]};
         exposure_notional[a][0] = {data[5], data[4]};
         exposure_notional[a][1] = {data[7], data[6]};
-        sum_quantity[a] = '{0, 0};
-        sum_notional[a] = '{0, 0};
+        for (int g = 0; g < 2; g++) begin
+          sum_quantity[a][g] = 0;
+          sum_notional[a][g] = 0;
+        end
       end
 
-      for (int slot = 0; slot < model.num_orders; slot++) begin
+      foreach (slot_picks[k]) begin
+        int slot = slot_picks[k];
         read_order_t o;
         check_entry(TableOrderStore, slot, OrderWords, data);
         o.live = data[0][0];
@@ -243,6 +304,14 @@ package ptg_state_test_pkg;
           bit [63:0] n = o.open_notional;
           if (o.pending && o.pending_quantity > q) q = o.pending_quantity;
           if (o.pending && o.pending_notional > n) n = o.pending_notional;
+          if (!sum_quantity.exists(o.account)) begin
+            ptg_log::error($sformatf("slot %0d holds a live order of account %0d, whose exposure was not read",
+                                     slot, o.account));
+            for (int g = 0; g < 2; g++) begin
+              sum_quantity[o.account][g] = 0;
+              sum_notional[o.account][g] = 0;
+            end
+          end
           sum_quantity[o.account][group] += 48'(q);
           sum_notional[o.account][group] += n;
           live++;
@@ -250,7 +319,7 @@ package ptg_state_test_pkg;
       end
 
       // reserved exposure equals the sum of the live orders' reservations
-      for (int a = 0; a < num_accounts; a++)
+      foreach (exposure_quantity[a])
         for (int g = 0; g < 2; g++)
           if (sum_quantity[a][g] != exposure_quantity[a][g] || sum_notional[a][g] != exposure_notional[a][g])
             ptg_log::error($sformatf("account %0d side %0d: exposure %0d / %0d read, live orders reserve %0d / %0d",
@@ -259,7 +328,8 @@ package ptg_state_test_pkg;
 
       // live count and open sell quantity of every pair
       pair_count = 0;
-      for (int i = 0; i < Ways * model.num_position_buckets; i++) begin
+      foreach (pair_picks[k]) begin
+        int i = pair_picks[k];
         int count = 0;
         bit [47:0] sell = 0;
         int account;
@@ -287,24 +357,28 @@ package ptg_state_test_pkg;
       end
 
       if (with_index)
-        for (int i = 0; i < 2 * Ways * model.num_book_buckets; i++)
-          check_entry(TableBookIndex, i, IndexWords, data);
+        foreach (way_picks[k]) check_entry(TableBookIndex, way_picks[k], IndexWords, data);
 
       // heads and the links of every live slot, then every list walked from its head
       begin
         bit [127:0] links[int];
-        int heads[$];
-        for (int slot = 0; slot < model.num_orders; slot++)
+        int heads[int];
+        foreach (orders_read[slot])
           if (orders_read[slot].live) begin
             check_entry(TableScopeList, slot, LinkWords, data);
             links[slot] = {data[3], data[2], data[1], data[0]};
           end
-        for (int h = 0; h < NUM_SESSIONS + num_accounts; h++) begin
+        for (int h = 0; h < NUM_SESSIONS; h++) begin
           check_entry(TableScopeList, model.num_orders + h, 1, data);
-          heads.push_back(data[0][16] ? int'(data[0][15:0]) : -1);
+          heads[h] = data[0][16] ? int'(data[0][15:0]) : -1;
+        end
+        foreach (account_picks[k]) begin
+          int h = NUM_SESSIONS + account_picks[k];
+          check_entry(TableScopeList, model.num_orders + h, 1, data);
+          heads[h] = data[0][16] ? int'(data[0][15:0]) : -1;
         end
         linked = 0;
-        for (int h = 0; h < NUM_SESSIONS + num_accounts; h++) begin
+        foreach (heads[h]) begin
           int previous = -1;
           int word = h < NUM_SESSIONS ? 0 : 2;
           next = heads[h];
@@ -332,6 +406,10 @@ package ptg_state_test_pkg;
         if (linked != 2 * live)
           ptg_log::error($sformatf("%0d live orders but %0d list places (expected two each)", live, linked));
       end
+      if (sample > 0)
+        $display("read back the entries the run touched and %0d random others per table: %0d accounts, %0d slots, %0d position ways, %0d index ways",
+                 sample, account_picks.size(), slot_picks.size(), pair_picks.size(),
+                 with_index ? way_picks.size() : 0);
       $display("read back %0d state entries in %0d cycles: %0d live orders, %0d pairs, %0d entries differ from the model",
                entries_read, vif.cycle - start, live, pair_count, readback_mismatches);
       if (live != model.book.live_orders())
@@ -346,7 +424,7 @@ package ptg_state_test_pkg;
       if (response != RespOkay) ptg_log::error($sformatf("KILL_CONTROL write answered %0d", response));
     endtask
 
-    task test_state_random(input int messages, input bit with_index);
+    task test_state_random(input int messages, input bit with_index, input int sample = 0);
       int sessions = 64;
       int plan[8] = '{40, 14, 14, 4, 3, 3, 20, 2};
       int low_accounts[$];
@@ -434,7 +512,7 @@ package ptg_state_test_pkg;
           ptg_log::error($sformatf("session %0d: exchange parsed %0d messages, egress counted %0d",
                                    session, exchange.egress_messages[session], sb.egress_messages[session]));
       check_counters();
-      readback_all(with_index);
+      readback_all(with_index, sample);
     endtask
 
     // directed cases
@@ -1461,6 +1539,335 @@ package ptg_state_test_pkg;
       check_counters();
     endtask
 
+    // free-list RAM fault, applied by the checker bound into the free list
+    task flip_free_slot(input int slot, output int words);
+      free_fault_width = 0;
+      while ((1 << free_fault_width) < model.num_orders) free_fault_width++;
+      free_fault_depth = model.num_orders;
+      free_fault_words = 0;
+      free_fault_slot = slot;
+      repeat (3) @(posedge vif.clk);
+      words = free_fault_words;
+      if (free_fault_slot >= 0) begin
+        ptg_log::error("the free-list fault was not applied, the checker is not bound");
+        free_fault_slot = -1;
+      end
+    endtask
+
+    // new orders on random keys until the model's free list is empty
+    task fill_book(input int accounts[$], input int instruments[$]);
+      int rounds = 0;
+      while (model.book.free_list.size() > 0 && rounds < 8) begin
+        int count = model.book.free_list.size();
+        for (int i = 0; i < count; i++) begin
+          int session = rng.below(NUM_SESSIONS);
+          int instrument = instruments[rng.below(instruments.size())];
+          ptg_stimulus s = make_order(session, ORDER_NEW, accounts[rng.below(accounts.size())],
+                                      instrument, SideBuy, 64'(rng.range(1, 100)),
+                                      order_ticks(session, instrument), new_clordid(session));
+          s.idle_before = 0;
+          send(s, 8);
+        end
+        settle();
+        rounds++;
+      end
+      if (model.book.free_list.size() > 0)
+        ptg_log::error($sformatf("%0d free slots left after %0d rounds of new orders",
+                                 model.book.free_list.size(), rounds));
+    endtask
+
+    function ptg_stimulus report_on_slot(int slot, int kind, bit [63:0] quantity = 1);
+      return report_for(model.book.store[slot].session, kind, model.book.store[slot].clordid, quantity);
+    endfunction
+
+    // cancel confirms of a number of live orders, found in slot order
+    task confirm_cancels(input int count);
+      int done = 0;
+      for (int slot = 0; slot < model.num_orders && done < count; slot++)
+        if (model.book.store[slot].live) begin
+          send_report(report_on_slot(slot, REPORT_CANCEL));
+          done++;
+        end
+      settle();
+    endtask
+
+    task check_pair(input int pair, input int account);
+      words_t data;
+      check_entry(TablePosition, pair, PositionWords, data);
+      check_entry(TableAccountExposure, account, ExposureWords, data);
+    endtask
+
+    // a free-list word with bad parity is dropped on its way to the book, and its slot stays lost
+    // until reset
+    task test_free_list_parity();
+      int accounts[$];
+      int instruments[$];
+      int position;
+      int lost;
+      int words;
+      int released;
+      bit [31:0] data;
+      configure(1'b1, 1'b0);
+      egress.ready_percent = 100;
+      notices.ready_percent = 100;
+      audits.ready_percent = 100;
+      accounts = account_pool[0:3];
+      instruments = instrument_pool[0:3];
+
+      // a few orders first, so that the bad word is not at the start of the ring
+      for (int i = 0; i < 40; i++) begin
+        int session = rng.below(NUM_SESSIONS);
+        send(make_order(session, ORDER_NEW, accounts[rng.below(4)], instruments[0], SideBuy, 64'd10,
+                        order_ticks(session, instruments[0]), new_clordid(session)));
+      end
+      settle();
+      confirm_cancels(12);
+      check_counters();
+
+      // the bad word lies well behind the head, beyond any prefetch
+      position = 16 + rng.below(48);
+      lost = model.book.free_list[position];
+      flip_free_slot(lost, words);
+      $display("free-list words holding slot %0d (free-list position %0d) made bad: %0d", lost,
+               position, words);
+      if (words == 0) ptg_log::error($sformatf("no free-list word holds free slot %0d", lost));
+      model.book.free_list.delete(position);
+
+      // the book fills with one slot fewer, and one event is logged as table 14, index 0
+      fill_book(accounts, instruments);
+      model.parity_event(TableFreeList, 0);
+      released = model.book.live_orders();
+      $display("book full with %0d live orders on %0d slots, slot %0d lost", released,
+               model.num_orders, lost);
+      if (released != model.num_orders - 1 || model.book.store[lost].live)
+        ptg_log::error($sformatf("%0d live orders with slot %0d lost, expected %0d", released, lost,
+                                 model.num_orders - 1));
+      for (int i = 0; i < 4; i++) begin
+        int session = rng.below(NUM_SESSIONS);
+        send(expecting(make_order(session, ORDER_NEW, accounts[0], instruments[0], SideBuy, 64'd10,
+                                  order_ticks(session, instruments[0]), new_clordid(session)),
+                       REASON_BOOK_FULL, "new order on the book that lost a slot"));
+      end
+      settle();
+      check_counters();
+      reg_read(RegIrqStatus, data);
+      if (!data[0]) ptg_log::error("IRQ_STATUS.PARITY clear after a free-list parity event");
+
+      // freed slots come back, the lost one does not
+      confirm_cancels(100);
+      fill_book(accounts, instruments);
+      send(expecting(make_order(0, ORDER_NEW, accounts[0], instruments[0], SideBuy, 64'd10,
+                                order_ticks(0, instruments[0]), new_clordid(0)), REASON_BOOK_FULL,
+                     "new order after the freed slots are taken again"));
+      settle();
+      check_counters();
+      readback_all(1'b1);
+
+      // reset brings the slot back
+      drain();
+      reset_dut(8);
+      wait_init();
+      configure(1'b1, 1'b0);
+      accounts = account_pool[0:3];
+      instruments = instrument_pool[0:3];
+      fill_book(accounts, instruments);
+      released = model.book.live_orders();
+      $display("after reset the book holds %0d live orders on %0d slots", released, model.num_orders);
+      if (released != model.num_orders)
+        ptg_log::error($sformatf("%0d live orders after reset, expected %0d", released,
+                                 model.num_orders));
+      check_counters();
+    endtask
+
+    // one pair takes every slot of the book, so that its 16-bit live count wraps to zero
+    task test_live_count_wrap();
+      int account;
+      int instrument;
+      int accounts[$];
+      int instruments[$];
+      int pair;
+      int slot;
+      int sent = 0;
+      words_t data;
+      configure(1'b1, 1'b0);
+      egress.ready_percent = 100;
+      notices.ready_percent = 100;
+      audits.ready_percent = 100;
+      account = account_pool[0];
+      instrument = instrument_pool[0];
+
+      // up to one short of the wrap
+      for (int i = 0; i < model.num_orders - 1; i++) begin
+        int session = rng.below(NUM_SESSIONS);
+        ptg_stimulus s = make_order(session, ORDER_NEW, account, instrument, SideBuy,
+                                    64'(rng.range(1, 100)), order_ticks(session, instrument),
+                                    new_clordid(session));
+        s.idle_before = 0;
+        send(s, 8);
+        sent++;
+      end
+      settle();
+      pair = model.book.pair_index(account, instrument);
+      $display("%0d new orders on pair %0d/%0d: %0d live, live count %0d", sent, account, instrument,
+               model.book.live_orders(), pair < 0 ? -1 : model.book.position[pair].live_count);
+      if (pair < 0) begin
+        ptg_log::error("the pair holds no position entry");
+        return;
+      end
+      check_pair(pair, account);
+
+      // the last free slots, then the book is full with the count at zero
+      accounts.push_back(account);
+      instruments.push_back(instrument);
+      fill_book(accounts, instruments);
+      $display("book full: %0d live orders, live count %0d", model.book.live_orders(),
+               model.book.position[pair].live_count);
+      if (model.book.live_orders() != model.num_orders || model.book.position[pair].live_count != 0)
+        ptg_log::error("the book did not fill with one pair");
+      check_pair(pair, account);
+      send(expecting(make_order(0, ORDER_NEW, account, instrument, SideBuy, 64'd1,
+                                order_ticks(0, instrument), new_clordid(0)), REASON_BOOK_FULL,
+                     "new order on a full book"));
+      settle();
+
+      // a full fill takes the count back below the wrap, a cancel confirm lowers it again, and a
+      // new order in the freed slot raises it to 65,535
+      slot = live_slot();
+      send_report(report_on_slot(slot, REPORT_FILL, 64'(model.book.store[slot].open_quantity)));
+      settle();
+      check_pair(pair, account);
+      slot = live_slot();
+      send_report(report_on_slot(slot, REPORT_FILL));
+      slot = live_slot();
+      send_report(report_on_slot(slot, REPORT_CANCEL));
+      settle();
+      check_pair(pair, account);
+      check_entry(TableOrderStore, slot, OrderWords, data);
+      send(expecting(make_order(1, ORDER_NEW, account, instrument, SideSell, 64'd1,
+                                order_ticks(1, instrument), new_clordid(1)), REASON_NONE,
+                     "sell in the slot a cancel confirm freed"));
+      settle();
+      $display("after a fill, a cancel confirm and a new order: live count %0d, net %0d",
+               model.book.position[pair].live_count, model.book.position[pair].net);
+      check_pair(pair, account);
+      check_counters();
+    endtask
+
+    // a report for an order under the race rule, answered either way by the gate
+    task settle_race(input string what, inout int outcomes[2]);
+      bit [31:0] unknown;
+      if (model.racy_open.size() == 0) begin
+        ptg_log::error($sformatf("%s: no report fell under the race rule", what));
+        return;
+      end
+      reg_read(RegReportsUnknown, unknown);
+      if (unknown == model.reports_unknown) begin
+        model.settle_racy(1'b1);
+        outcomes[1]++;
+      end else if (unknown == model.reports_unknown + 1) begin
+        model.settle_racy(1'b0);
+        outcomes[0]++;
+      end else begin
+        ptg_log::error($sformatf("%s: REPORTS_UNKNOWN reads %0d, the model allows %0d or %0d", what,
+                                 unknown, model.reports_unknown, model.reports_unknown + 1));
+        model.settle_racy(1'b1);
+      end
+      if (model.racy_open.size() != 0)
+        ptg_log::error($sformatf("%s: %0d more reports fell under the race rule", what,
+                                 model.racy_open.size()));
+    endtask
+
+    // an order and a report planned to commit d cycles after it, and the distance reached
+    task order_then_report(input ptg_stimulus order, input ptg_stimulus report, input int d,
+                           input bit [63:0] clordid, input int kind, output longint distance);
+      longint start = vif.cycle + 30;
+      order.start_cycle = start;
+      order.expect_reason = REASON_NONE;
+      report.start_cycle = start + CommitOffset + d - ReportReady - (report.beats() - 1);
+      orders.queue.push_back(order);
+      reports.queue.push_back(report);
+      settle();
+      distance = report_commit(clordid, kind) - (order.c0 + CommitOffset);
+    endtask
+
+    // reports within 32 cycles of the insert of their order, and fills after a replace ack that
+    // came within 32 cycles of its replace, each read back after the outcome the gate chose
+    task test_race_unknown();
+      int account;
+      int instrument;
+      bit [63:0] ticks;
+      int kinds[5] = '{REPORT_FILL, REPORT_FILL, REPORT_CANCEL, REPORT_REJECT, REPORT_NEW_ACK};
+      int outcomes[2] = '{0, 0};
+      int reached[int];
+      configure(1'b1, 1'b0);
+      sb.keep_commits = 1'b1;
+      model.racy_either = 1'b1;
+      account = account_pool[3];
+      instrument = instrument_pool[3];
+      ticks = order_ticks(0, instrument);
+
+      // a report right behind the new order
+      for (int d = 2; d <= 34; d++) begin
+        bit [63:0] clordid = new_clordid(0);
+        int kind = kinds[d % 5];
+        bit [63:0] quantity = d % 5 == 1 ? 64'd1000 : 64'd250;
+        ptg_stimulus order = make_order(0, ORDER_NEW, account, instrument, d % 3 == 0 ? SideShort : SideBuy,
+                                        64'd1000, ticks, clordid);
+        longint distance;
+        order_then_report(order, report_for(0, kind, clordid, quantity), d, clordid, kind, distance);
+        reached[int'(distance)] = 1;
+        if (distance < RaceWindow) settle_race($sformatf("report kind %0d %0d cycles after its insert", kind, distance), outcomes);
+        else if (model.racy_open.size() != 0)
+          ptg_log::error($sformatf("report %0d cycles after its insert held under the race rule", distance));
+        check_order_state(0, clordid, account, instrument);
+      end
+      for (int d = 2; d < RaceWindow; d++)
+        if (!reached.exists(d))
+          ptg_log::error($sformatf("report %0d cycles after its insert not reached", d));
+      $display("reports right behind their insert: %0d counted unknown, %0d applied", outcomes[0],
+               outcomes[1]);
+
+      // a fill after a replace ack that committed d cycles after its replace
+      reached.delete();
+      for (int d = 2; d <= 34; d += 4) begin
+        bit [63:0] clordid = new_clordid(0);
+        longint distance;
+        int earlier[2] = outcomes;
+        send(expecting(make_order(0, ORDER_NEW, account, instrument, SideBuy, 64'd1000, ticks, clordid),
+                       REASON_NONE));
+        settle();
+        order_then_report(make_order(0, ORDER_REPLACE, account, instrument, SideBuy, 64'd600,
+                                     ticks * 5 / 4, clordid),
+                          report_for(0, REPORT_REPLACE_ACK, clordid), d, clordid,
+                          REPORT_REPLACE_ACK, distance);
+        reached[int'(distance)] = 1;
+        if (model.racy_open.size() != 0)
+          ptg_log::error($sformatf("replace ack %0d cycles after its replace held under the race rule",
+                                   distance));
+        check_order_state(0, clordid, account, instrument);
+
+        // two partial fills, each allowed either outcome after a fast ack
+        for (int f = 0; f < 2; f++) begin
+          send_report(report_for(0, REPORT_FILL, clordid, 64'd100));
+          settle();
+          if (distance < RaceWindow) settle_race($sformatf("fill %0d after a replace ack %0d cycles after its replace", f, distance), outcomes);
+          else if (model.racy_open.size() != 0)
+            ptg_log::error($sformatf("fill after a replace ack %0d cycles after its replace held under the race rule",
+                                     distance));
+          check_order_state(0, clordid, account, instrument);
+        end
+        send_report(report_for(0, REPORT_CANCEL, clordid));
+        settle();
+        check_order_state(0, clordid, account, instrument);
+        $display("replace ack %0d cycles after its replace: fills %0d unknown, %0d applied", distance,
+                 outcomes[0] - earlier[0], outcomes[1] - earlier[1]);
+      end
+      $display("reports under the race rule: %0d counted unknown, %0d applied", outcomes[0], outcomes[1]);
+      model.racy_either = 1'b0;
+      check_counters();
+      readback_all(1'b1);
+    endtask
+
     virtual task run_state(input string name, output bit found);
       found = 1'b1;
       case (name)
@@ -1482,6 +1889,10 @@ package ptg_state_test_pkg;
         "report_order_spacing": test_report_order_spacing();
         "same_key_spacing": test_same_key_spacing();
         "host_write_spacing": test_host_write_spacing();
+        "state_random_sampled": test_state_random(3000, 1'b1, 256);
+        "free_list_parity": test_free_list_parity();
+        "live_count_wrap": test_live_count_wrap();
+        "race_unknown": test_race_unknown();
         default: found = 1'b0;
       endcase
     endtask

@@ -45,7 +45,7 @@ package ptg_throttle_test_pkg;
       case (name)
         "throttle_random", "throttle_buckets", "ratio_window", "ratio_saturation",
         "shadow_hold_report", "throttle_off", "ratio_commit_order", "throttle_reset",
-        "throttle_tables":
+        "throttle_tables", "report_hold_commit", "report_hold_two_commits":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -1050,8 +1050,42 @@ package ptg_throttle_test_pkg;
       return s;
     endfunction
 
-    // a gapped report straddles a commit, and a write to its template lands only once it is ready
-    task test_shadow_hold_report();
+    // host accesses while a banked write waits on the hold: table commands are refused, while
+    // registers, counters, kills and orders on the new bank go on
+    task hold_accesses(input bit second_commit);
+      longint accept;
+      bit [1:0] response;
+      repeat (200) @(posedge vif.clk);
+      reg_write(RegTableControl, {19'b0, 5'(TableAccountExposure), 8'h00}, RespSlverr);
+      reg_write(RegTableControl, {19'b0, 5'(TableAccountExposure), 8'h01}, RespSlverr);
+      reg_write(RegTableControl, {19'b0, 5'(TableReportTemplate), 8'h02}, RespSlverr);
+      reg_write(RegIrqMask, 32'h0);
+      reg_check(RegIrqMask, 32'h0, "IRQ_MASK during the hold");
+      reg_write(RegAccountKillIndex, 32'(account_pool[6]));
+      kill_write(KILL_SESSION, 40, 1'b1, accept);
+      repeat (8) @(posedge vif.clk);
+      reg_check(RegSessionKillHigh, 32'h100, "SESSION_KILL_HI during the hold");
+      kill_write(KILL_SESSION, 40, 1'b0, accept);
+      for (int i = 0; i < 12; i++)
+        send(expecting(order_on(2, account_pool[5], instrument_pool[5], ORDER_NEW, 0, 64'(10 + i)),
+                       REASON_NONE, "order on the new bank during the hold"));
+      while (orders.busy()) @(posedge vif.clk);
+      repeat (60) @(posedge vif.clk);
+      check_counters();
+      reg_write(RegControl, 32'h1);
+      check_counters();
+      if (second_commit) begin
+        write(RegCommit, 32'h1, response, accept);
+        if (response != RespOkay) ptg_log::error("second COMMIT during the hold answered SLVERR");
+        repeat (40) @(posedge vif.clk);
+        reg_write(RegTableControl, {19'b0, 5'(TableSessionConfig), 8'h00}, RespSlverr);
+      end
+    endtask
+
+    // a gapped fill straddles a commit, and a write to its template lands only once the fill is
+    // ready; with a long gap the host goes on with other accesses meanwhile, and a second COMMIT
+    // during the hold moves the write to the bank that is the shadow bank when the hold ends
+    task test_shadow_hold_report(input int gap, input bit busy_host, input bit second_commit);
       int session = 0;
       int instrument;
       int account;
@@ -1068,8 +1102,10 @@ package ptg_throttle_test_pkg;
       bit [31:0] status;
       longint last_held = -1;
       longint first_clear = -1;
+      longint idle_read = -1;
       int held_reads = 0;
       int busy_gaps = 0;
+      int bank_wrong = 0;
       bit [31:0] data[STAGING_WORDS];
       configure(1'b1, 1'b0);
       instrument = instrument_pool[2];
@@ -1091,13 +1127,14 @@ package ptg_throttle_test_pkg;
       for (int w = 0; w < 8; w++) reg_write(RegData0 + 12'(4 * w), template_word(new_template, w));
       reg_write(RegTableIndex, 32'(index));
 
-      report = fill_of(session, key, 5, 60);
+      report = fill_of(session, key, 5, gap);
       plan_report(report, vif.cycle + 30, "gapped fill straddling a commit");
       write(RegCommit, 32'h1, response, commit_accept, 4'hf, report.start_cycle + 4);
       if (response != RespOkay) ptg_log::error("COMMIT answered SLVERR");
       write(RegTableControl, {19'b0, 5'(TableReportTemplate), 8'h01}, response, write_accept, 4'hf,
             commit_accept + ShadowHoldCycles + 2);
       if (response != RespOkay) ptg_log::error("template write after the commit answered SLVERR");
+      if (busy_host) hold_accesses(second_commit);
 
       // SHADOW_HOLD and TABLE_BUSY stay set until the report's ready cycle
       do begin
@@ -1108,21 +1145,23 @@ package ptg_throttle_test_pkg;
           last_held = read_cycle;
           if (read_cycle > commit_accept + ShadowHoldCycles + BankSwitchDelay) held_reads++;
           if (!status[StatusTableBusy]) busy_gaps++;
+          if (status[StatusActiveBank] != 1'(model.tables.host_bank(read_cycle, 1'b1))) bank_wrong++;
         end else if (first_clear < 0) begin
           first_clear = read_cycle;
         end
+        idle_read = read_cycle;
       end while ((status[StatusShadowHold] || status[StatusTableBusy]) &&
-                 vif.cycle - commit_accept < HoldPollLimit);
+                 vif.cycle - commit_accept < gap + HoldPollLimit);
       settle();
       check_plan();
-      if (!(report.c0 < commit_accept))
-        ptg_log::error($sformatf("report first beat %0d not before the commit in %0d", report.c0,
-                                 commit_accept));
       ready = model.report_hold.reports.size() > 0 ? model.report_hold.reports[$].ready : -1;
       sched = ready - ReportReady;
-      $display({"report first beat %0d, commit %0d, template write %0d, r_sched %0d, ready %0d, ",
-                "hold read set last in %0d, clear first in %0d"},
-               report.c0, commit_accept, write_accept, sched, ready, last_held, first_clear);
+      $display("report first beat %0d, gap %0d, commit %0d, template write %0d, r_sched %0d, ready %0d, hold read set last in %0d, clear first in %0d, busy clear in %0d",
+               report.c0, gap, commit_accept, write_accept, sched, ready, last_held, first_clear,
+               idle_read);
+      if (!(report.c0 < commit_accept && commit_accept + BankSwitchDelay < sched))
+        ptg_log::error($sformatf("commit in %0d not inside the report from %0d to r_sched %0d",
+                                 commit_accept, report.c0, sched));
       if (held_reads == 0)
         ptg_log::error("SHADOW_HOLD never read set after the order-side hold of the commit");
       if (last_held < sched)
@@ -1130,13 +1169,21 @@ package ptg_throttle_test_pkg;
                                  last_held, sched));
       if (first_clear < 0 || first_clear > ready + TableAccessLimit)
         ptg_log::error($sformatf("SHADOW_HOLD not clear by cycle %0d", ready + TableAccessLimit));
+      if (status[StatusTableBusy] || idle_read > ready + TableAccessLimit + 4)
+        ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the hold ends in cycle %0d",
+                                 idle_read, ready));
       if (busy_gaps != 0)
         ptg_log::error($sformatf("%0d reads with SHADOW_HOLD set and TABLE_BUSY clear while the write waits",
                                  busy_gaps));
+      if (bank_wrong != 0)
+        ptg_log::error($sformatf("%0d reads of STATUS.ACTIVE_BANK during the hold differ from the model",
+                                 bank_wrong));
 
       // the fill was applied with the old template, and the shadow bank holds the new one
       check_order_state(session, key, account, instrument);
+      check_counters();
       table_read(TableReportTemplate, index, 1'b0, data);
+      table_read(TableReportTemplate, index, 1'b1, data);
 
       // after the next commit the same report type extracts as a new ack
       commit_and_settle();
@@ -1160,11 +1207,13 @@ package ptg_throttle_test_pkg;
         "throttle_buckets": test_throttle_buckets();
         "ratio_window": test_ratio_window();
         "ratio_saturation": test_ratio_saturation();
-        "shadow_hold_report": test_shadow_hold_report();
+        "shadow_hold_report": test_shadow_hold_report(60, 1'b0, 1'b0);
         "throttle_off": test_throttle_off(1500);
         "ratio_commit_order": test_ratio_commit_order();
         "throttle_reset": test_throttle_reset();
         "throttle_tables": test_throttle_tables();
+        "report_hold_commit": test_shadow_hold_report(3000 + rng.below(3000), 1'b1, 1'b0);
+        "report_hold_two_commits": test_shadow_hold_report(3000 + rng.below(3000), 1'b1, 1'b1);
         default: super.run_state(name, found);
       endcase
     endtask

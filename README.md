@@ -112,11 +112,14 @@ with ideal clocks. None of the three is part of CI.
 
 The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
 random multi-session tests (`gate_random_1` to `gate_random_3`, both layouts, random egress
-ready). In the state-core random tests (`gate_state_random_1` to `gate_state_random_3`) the
+ready). In the state-core random tests (`gate_state_random_1` to `gate_state_random_4`) the
 exchange model answers every released message with acks, partial and full fills, unsolicited
 cancels, rejects and replace replies after random delays, and after each run the account exposure,
 the position table, every order-store slot, the book index and the scope lists read back through
-AXI4-Lite equal the model entry by entry. The throttle tests (`gate_throttle_*`, `gate_ratio_*`)
+AXI4-Lite equal the model entry by entry. The same run at default sizes (`gate_state_random_default`
+and `_default_2`) reads back every entry that the run wrote and 256 others per table drawn at
+random, because a full read of 65,536 slots and 131,072 index ways would take far longer than CI
+allows. The throttle tests (`gate_throttle_*`, `gate_ratio_*`)
 compare every verdict, notice, audit record and counter with the model and read back every entry of
 tables 10 and 11 after each run. The mass-cancel tests (`gate_cancel_*`) have the exchange model
 confirm every generated cancel and then read the state back, and they check that per session the
@@ -149,31 +152,33 @@ egress equals the ingress minus rejects plus generated cancels.
 - The template and session read selects that the extractors drive into the table access are single
   wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack, but
   placement may change that.
-- State read-back is compared with the model at reduced table sizes, and at default sizes for the
-  throttle tables and a sample of the book in the mass-cancel tests. The other default-size tests
-  compare verdicts and counters.
+- State read-back is compared with the model in full at reduced table sizes. At default sizes it
+  covers the throttle tables, a sample of the book in the mass-cancel tests, the written entries
+  and a random sample in `gate_state_random_default`, and the pair and its account in
+  `gate_live_count_wrap`. The other default-size tests compare verdicts and counters.
 - The set of orders a pass cancels is exact in the tests only because they keep in-scope orders
   quiet during a pass, since the visit cycle is not visible at the ports. The tests do not cover a
   parity error in a cancel image, cancel template or session entry during a build, a `COMMIT`
   during a pass, cancel images of 57 bytes or more, or layout 2 and 3 sessions. Each mass-cancel
-  and throttle test runs one seed. The ingress hold while cancel records need audit room is counted
-  but not predicted by the scoreboard, and `STATUS.SHADOW_HOLD` is checked with a few cycles of
-  tolerance around a held report's ready cycle.
+  and directed throttle test runs one seed. The ingress hold while cancel records need audit room
+  is counted but not predicted by the scoreboard, and `STATUS.SHADOW_HOLD` is checked with a few
+  cycles of tolerance around a held report's ready cycle.
 - Parity errors in the book index, the order store and the free list cannot be injected at the
   ports (injection reaches host-writable tables only). The book unit test forces them in the RAM
-  models, and the mass-cancel test flips a scope-list link in its RAM model. A bad free-list entry
-  is covered only by a directed test that is not in the suite.
-- The live-count wrap with 65,536 orders on one pair is not tested, and the branch of the race
-  rule in which the gate may count a report as unknown is not exercised at the top level.
+  models, `gate_free_list_parity` inverts the parity of a free-list word through a checker bound
+  into the free list, and the mass-cancel test flips a scope-list link in its RAM model.
+- Under the race rule the gate may apply a report or count it as unknown. `gate_race_unknown`
+  accepts either outcome and checks the counters and the state read back against the outcome the
+  gate chose, so it does not pin down which one the gate takes.
 - The write queues of the book index, the order store and the free list repeat one structure that a
   shared module could serve. `ptg_control.sv` and `ptg_scope_lists.sv` are above the usual split
   size of about 600 lines of logic.
 - Each 65,536 x 17-bit scope-list link table fills only half of the width of its 2,048 x 39 macros.
-- `book_full_size`, the book unit test at default sizes, runs with the status `known-issue`. Its
-  last complete run failed one of the testbench's own stimulus bins (no host read met a bad index
-  way in the short run), and the directed read that fixes it has not been run at default sizes.
-  The book testbench builds without C++ optimization, because one of its trigger functions is a
-  single 15 MB unit that gcc took more than half an hour to optimize.
+- `book_full_size`, the book unit test at default sizes, takes about 500 s of CPU time, most of it
+  in its final read of all 196,608 entries of tables 9 and 12. That is close to the 600 s test
+  time-out, and on a loaded machine its wall time exceeds it (1,408 s in its last passing run). The
+  book testbench builds without C++ optimization, because one of its trigger functions is a single
+  15 MB unit that gcc took more than half an hour to optimize.
 - Two of the six mutant rows drawn in the book units survived their test and are waived with their
   reasons in the mutant table (the fault loads a queue position that is never read, and an early
   sweep flag that the prefetch count masks). No equivalence proof was run for them.
