@@ -131,8 +131,10 @@ egress equals the ingress minus rejects plus generated cancels.
   cleared and another scope is killed without a mass cancel (review case T3 in the design review).
   The exchange then rejects that cancel and the order stays live.
 - A report that stops in mid-message and never ends holds the report-side shadow hold, and with it
-  `TABLE_BUSY` of a banked write, until its `tlast` arrives (review case T8). A limit on report
-  gaps would end it.
+  `TABLE_BUSY` of a banked write, until its `tlast` arrives or reset, as the specification states
+  (review case T8). While such a write waits, every other table command answers `SLVERR`, so
+  software must check `STATUS.SHADOW_HOLD` before a banked write if it needs the state tables
+  during the hold.
 - The walker does not check the parity of the order-store entries it reads. A parity error in the
   walker's own record of cancelled slots reads as "none cancelled", so a scan after a list parity
   error can cancel such an order twice in one pass, and the error is not logged.
@@ -171,8 +173,8 @@ egress equals the ingress minus rejects plus generated cancels.
   accepts either outcome and checks the counters and the state read back against the outcome the
   gate chose, so it does not pin down which one the gate takes.
 - The write queues of the book index, the order store and the free list repeat one structure that a
-  shared module could serve. `ptg_control.sv` and `ptg_scope_lists.sv` are above the usual split
-  size of about 600 lines of logic.
+  shared module could serve. `ptg_scope_lists.sv` is above the usual split size of about 600 lines
+  of logic.
 - Each 65,536 x 17-bit scope-list link table fills only half of the width of its 2,048 x 39 macros.
 - `book_full_size`, the book unit test at default sizes, takes about 500 s of CPU time, most of it
   in its final read of all 196,608 entries of tables 9 and 12. That is close to the 600 s test
