@@ -325,7 +325,8 @@ Where the fix column names no change, the case stays in the known issues of the 
        ``TABLE_BUSY`` and ``SHADOW_HOLD`` set, and that register, kill, commit and other table
        accesses do not wait, while a further table command answers ``SLVERR`` as for any busy
        access.
-     - Control unit test (a report held for several thousand cycles across two commits).
+     - Control unit test (a report held for several thousand cycles across two commits),
+       ``gate_report_hold_commit``, ``gate_report_hold_two_commits``.
    * - T9
      - "First beat before the commit" can be read as before w, while the bank flips at w + 4.
      - medium

@@ -162,16 +162,35 @@ package ptg_state_test_pkg;
       join_none
     endtask
 
+    // a table access made while SHADOW_HOLD is set waits for TABLE_BUSY alone
+    bit during_hold;
+
+    task wait_access(input longint since, input int limit);
+      bit [31:0] status;
+      if (!during_hold) begin
+        wait_idle_status(since, limit);
+        return;
+      end
+      do begin
+        reg_read(RegStatus, status);
+      end while (status[StatusTableBusy] && vif.cycle - since < TableAccessLimit + 8);
+      if (status[StatusTableBusy])
+        ptg_log::error($sformatf("TABLE_BUSY still set %0d cycles after cycle %0d during the hold",
+                                 vif.cycle - since, since));
+      if (!status[StatusShadowHold])
+        ptg_log::error("SHADOW_HOLD clear where the test needs an access during the hold");
+    endtask
+
     // host access to state tables
     task read_entry(input int table_id, input int index, input int words, output words_t data);
       bit [1:0] response;
       longint accept;
-      wait_idle_status(vif.cycle, TableAccessLimit + ShadowHoldCycles);
+      wait_access(vif.cycle, TableAccessLimit + ShadowHoldCycles);
       if (model.table_index != 20'(index)) reg_write(RegTableIndex, 32'(index));
       write(RegTableControl, {19'b0, 5'(table_id), 8'h00}, response, accept);
       if (response != RespOkay)
         ptg_log::error($sformatf("table read %0d[%0d] answered %0d", table_id, index, response));
-      wait_idle_status(accept, TableAccessLimit);
+      wait_access(accept, TableAccessLimit);
       foreach (data[w]) data[w] = '0;
       for (int w = 0; w < words; w++) reg_read(RegData0 + 12'(4 * w), data[w]);
     endtask
@@ -197,13 +216,13 @@ package ptg_state_test_pkg;
     task write_state(input int table_id, input int index, input bit [31:0] words[$],
                      output longint accept);
       bit [1:0] response;
-      wait_idle_status(vif.cycle, TableAccessLimit + ShadowHoldCycles);
+      wait_access(vif.cycle, TableAccessLimit + ShadowHoldCycles);
       foreach (words[w]) reg_write(RegData0 + 12'(4 * w), words[w]);
       if (model.table_index != 20'(index)) reg_write(RegTableIndex, 32'(index));
       write(RegTableControl, {19'b0, 5'(table_id), 8'h01}, response, accept);
       if (response != RespOkay)
         ptg_log::error($sformatf("table write %0d[%0d] answered %0d", table_id, index, response));
-      wait_idle_status(accept, TableAccessLimit);
+      wait_access(accept, TableAccessLimit);
     endtask
 
     // the entries of one table to read back: all of them, or with a sample size the entries a

@@ -1050,6 +1050,38 @@ package ptg_throttle_test_pkg;
       return s;
     endfunction
 
+    // table accesses during the hold before any banked write waits, none of which waits for it
+    task hold_table_accesses(input int index);
+      words_t data;
+      bit [31:0] words[$];
+      bit [1:0] response;
+      longint accept;
+      int account = account_pool[7];
+      repeat (40) @(posedge vif.clk);
+      during_hold = 1'b1;
+      check_entry(TableAccountExposure, account_pool[2], ExposureWords, data);
+      for (int w = 0; w < ExposureWords; w++)
+        words.push_back(w % 2 == 0 ? 32'(rng.range(1, 5000)) : 32'h0);
+      write_state(TableAccountExposure, account, words, accept);
+      check_entry(TableAccountExposure, account, ExposureWords, data);
+      for (int active = 0; active < 2; active++) begin
+        reg_write(RegTableIndex, 32'(index));
+        write(RegTableControl, {19'b0, 5'(TableReportTemplate), 6'b0, 1'(active), 1'b0}, response,
+              accept);
+        if (response != RespOkay) ptg_log::error("template read during the hold answered SLVERR");
+        wait_access(accept, TableAccessLimit);
+        for (int w = 0; w < 8; w++) reg_read(RegData0 + 12'(4 * w), data[w]);
+      end
+      reg_write(RegData0, 32'h1);
+      reg_write(RegData0 + 12'h4, 32'(rng.range(100, 90000)));
+      reg_write(RegData0 + 12'h8, 32'h0);
+      reg_write(RegTableIndex, 32'(num_instruments - 2));
+      write(RegTableControl, {19'b0, 5'(TableReferencePrice), 8'h01}, response, accept);
+      if (response != RespOkay) ptg_log::error("reference price write during the hold answered SLVERR");
+      wait_access(accept, TableAccessLimit);
+      during_hold = 1'b0;
+    endtask
+
     // host accesses while a banked write waits on the hold: table commands are refused, while
     // registers, counters, kills and orders on the new bank go on
     task hold_accesses(input bit second_commit);
@@ -1131,6 +1163,11 @@ package ptg_throttle_test_pkg;
       plan_report(report, vif.cycle + 30, "gapped fill straddling a commit");
       write(RegCommit, 32'h1, response, commit_accept, 4'hf, report.start_cycle + 4);
       if (response != RespOkay) ptg_log::error("COMMIT answered SLVERR");
+      if (busy_host) begin
+        hold_table_accesses(index);
+        for (int w = 0; w < 8; w++) reg_write(RegData0 + 12'(4 * w), template_word(new_template, w));
+        reg_write(RegTableIndex, 32'(index));
+      end
       write(RegTableControl, {19'b0, 5'(TableReportTemplate), 8'h01}, response, write_accept, 4'hf,
             commit_accept + ShadowHoldCycles + 2);
       if (response != RespOkay) ptg_log::error("template write after the commit answered SLVERR");
