@@ -130,37 +130,30 @@ module ptg_book_index
   // write queue, oldest first
   index_write_t                       queue       [QueueDepth];
   logic         [QueueCountWidth-1:0] queue_count;
-  logic         [QueueCountWidth-1:0] queue_kept;
   logic                               write_issue;
   index_write_t                       incoming;
 
   assign write_issue = queue_count != '0 && !order_issue && !report_issue && !host_issue
       && !sweep_active;
-  assign queue_kept = queue_count - QueueCountWidth'(write_issue);
 
   assign incoming.half = write_half;
   assign incoming.way = write_way;
   assign incoming.bucket = write_bucket;
   assign incoming.entry = write_entry;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_count <= '0;
-    end else begin
-      queue_count <= queue_kept + QueueCountWidth'(write);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_issue) begin
-      for (int position = 0; position < QueueDepth - 1; position++) begin
-        queue[position] <= queue[position+1];
-      end
-    end
-    if (write) begin
-      queue[queue_kept[$clog2(QueueDepth)-1:0]] <= incoming;
-    end
-  end
+  ptg_shift_queue #(
+      .DEPTH  (QueueDepth),
+      .entry_t(index_write_t)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (1'b0),
+      .push      (write),
+      .push_entry(incoming),
+      .pop       (write_issue),
+      .count     (queue_count),
+      .entries   (queue)
+  );
 
   // Writes still queued, and the one arriving now, are laid over the read data so that a read
   // returns every write applied up to its own cycle.

@@ -149,36 +149,35 @@ module ptg_free_list
   );
 
   // prefetch stage, head first
-  slot_t                          prefetched  [PrefetchDepth];
-  slot_t                          incoming;
-  logic                           arrival_bad;
-  logic                           append;
-  logic  [PrefetchCountWidth-1:0] staged_kept;
+  slot_t prefetched  [PrefetchDepth];
+  slot_t incoming;
+  logic  arrival_bad;
+  logic  append;
 
   // A slot read back with bad parity cannot be trusted, so it is dropped and reported.
   assign arrival_bad = arrival && ^ram_rdata;
   assign append = (arrival && !arrival_bad) || direct;
   assign incoming = arrival ? ram_rdata[SLOT_WIDTH-1:0] : push_slot;
-  assign staged_kept = staged - PrefetchCountWidth'(pop);
+
+  ptg_shift_queue #(
+      .DEPTH  (PrefetchDepth),
+      .entry_t(slot_t)
+  ) u_prefetch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (init_start),
+      .push      (append),
+      .push_entry(incoming),
+      .pop       (pop),
+      .count     (staged),
+      .entries   (prefetched)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || init_start) begin
-      staged <= '0;
       parity_event <= 1'b0;
     end else begin
-      staged <= staged_kept + PrefetchCountWidth'(append);
       parity_event <= arrival_bad;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pop) begin
-      for (int position = 0; position < PrefetchDepth - 1; position++) begin
-        prefetched[position] <= prefetched[position+1];
-      end
-    end
-    if (append) begin
-      prefetched[staged_kept[$clog2(PrefetchDepth)-1:0]] <= incoming;
     end
   end
 

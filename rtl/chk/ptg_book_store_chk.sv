@@ -18,12 +18,10 @@ module ptg_book_store_chk #(
     input logic                  write_issue,
     input logic                  read_issue,
     input logic [CountWidth-1:0] queue_count,
-    input logic [CountWidth-1:0] queue_kept,
     input logic                  walk_issue,
     input logic                  walk_valid
 );
 
-  localparam logic [CountWidth-1:0] QueueFull = CountWidth'(QUEUE_DEPTH);
   localparam int DrainLimit = 8;
   localparam int HostLimit = 16;
 
@@ -45,13 +43,6 @@ module ptg_book_store_chk #(
 
   order_read_returns :
   assert property (order_read |-> ##[3:4] read_valid);
-
-  // write queue: never full when a write arrives, and drained within a few cycles
-  queue_never_overflows :
-  assert property (write |-> queue_kept != QueueFull);
-
-  queue_in_range :
-  assert property (queue_count <= QueueFull);
 
   // a queued write never shares a cycle with a read, so every read sees it either in the RAM
   // or in the queue
@@ -104,7 +95,6 @@ bind ptg_book_store ptg_book_store_chk #(
     .write_issue (write_issue),
     .read_issue  (order_issue || report_issue || host_issue),
     .queue_count (queue_count),
-    .queue_kept  (queue_kept),
     .walk_issue  (walk_issue),
     .walk_valid  (walk_valid)
 );

@@ -18,6 +18,8 @@ rtl/ptg_ram_sp.sv
 rtl/chk/ptg_ram_sp_chk.sv
 rtl/ptg_mul_sat.sv
 rtl/chk/ptg_mul_sat_chk.sv
+rtl/ptg_shift_queue.sv
+rtl/chk/ptg_shift_queue_chk.sv
 rtl/ptg_free_list.sv
 rtl/chk/ptg_free_list_chk.sv
 rtl/ptg_book_index.sv
