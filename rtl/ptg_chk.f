@@ -20,6 +20,7 @@ rtl/chk/ptg_kill_chk.sv
 rtl/chk/ptg_lookup_chk.sv
 rtl/chk/ptg_mul_sat_chk.sv
 rtl/chk/ptg_notice_chk.sv
+rtl/chk/ptg_parity_select_chk.sv
 rtl/chk/ptg_position_chk.sv
 rtl/chk/ptg_ram_sp_chk.sv
 rtl/chk/ptg_scope_lists_chk.sv

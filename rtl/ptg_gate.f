@@ -36,6 +36,7 @@ rtl/if/ptg_walk_order_if.sv
 rtl/ptg_ram_sp.sv
 rtl/ptg_fifo.sv
 rtl/ptg_shift_queue.sv
+rtl/ptg_parity_select.sv
 rtl/ptg_cancel_builder.sv
 rtl/ptg_mul_sat.sv
 rtl/ptg_framer.sv

@@ -234,32 +234,26 @@ module ptg_sequencer
 
   assign report_parity.event_valid = report_done && report_bad;
 
-  // lowest table first: account config, exposure, position, order store, account throttle, book
-  // index
-  logic throttle_config_bad;
-  logic book_store_bad;
-
-  assign throttle_config_bad = throttle_bad && throttle_result.parity_table == TABLE_ACCOUNT_CONFIG;
-  assign book_store_bad = book_bad && book_result.parity_table < TABLE_ACCOUNT_THROTTLE;
-
-  always_comb begin
-    if (throttle_config_bad) begin
-      report_parity.table_id = throttle_result.parity_table;
-      report_parity.index    = throttle_result.parity_index;
-    end else if (exposure_bad) begin
-      report_parity.table_id = exposure_result.parity_table;
-      report_parity.index    = exposure_result.parity_index;
-    end else if (position_bad) begin
-      report_parity.table_id = position_result.parity_table;
-      report_parity.index    = position_result.parity_index;
-    end else if (throttle_bad && !book_store_bad) begin
-      report_parity.table_id = throttle_result.parity_table;
-      report_parity.index    = throttle_result.parity_index;
-    end else begin
-      report_parity.table_id = book_result.parity_table;
-      report_parity.index    = book_result.parity_index;
-    end
-  end
+  // logged entry, lowest table first
+  ptg_parity_select #(
+      .COUNT(4)
+  ) u_parity_select (
+      .flag({throttle_bad, exposure_bad, position_bad, book_bad}),
+      .flag_table({
+        throttle_result.parity_table,
+        exposure_result.parity_table,
+        position_result.parity_table,
+        book_result.parity_table
+      }),
+      .flag_index({
+        throttle_result.parity_index,
+        exposure_result.parity_index,
+        position_result.parity_index,
+        book_result.parity_index
+      }),
+      .table_id(report_parity.table_id),
+      .index(report_parity.index)
+  );
 
   assign kill_raise.raise = report_done && report_bad;
   assign kill_raise.raise_global = book_bad;

@@ -163,38 +163,43 @@ module ptg_verdict
     config_index       <= config_index_merge;
   end
 
-  // one event per message, lowest table first: config tables, exposure, position, order store,
-  // throttles, book index
+  // one event per message, logged with its lowest bad table
   logic                           state_event;
   logic                           parity_event;
   table_e                         parity_table;
   logic   [TABLE_INDEX_WIDTH-1:0] parity_index;
-  logic                           book_store_first;
 
   assign state_event = book_result.parity_error || exposure_result.parity_error
       || position_result.parity_error || throttle_result.parity_error;
-  assign book_store_first = book_result.parity_error
-      && book_result.parity_table < TABLE_ACCOUNT_THROTTLE;
   assign parity_event = verdict.valid && (config_event || state_event);
 
-  always_comb begin
-    if (config_event) begin
-      parity_table = config_table;
-      parity_index = config_index;
-    end else if (exposure_result.parity_error) begin
-      parity_table = exposure_result.parity_table;
-      parity_index = exposure_result.parity_index;
-    end else if (position_result.parity_error) begin
-      parity_table = position_result.parity_table;
-      parity_index = position_result.parity_index;
-    end else if (throttle_result.parity_error && !book_store_first) begin
-      parity_table = throttle_result.parity_table;
-      parity_index = throttle_result.parity_index;
-    end else begin
-      parity_table = book_result.parity_table;
-      parity_index = book_result.parity_index;
-    end
-  end
+  ptg_parity_select #(
+      .COUNT(5)
+  ) u_parity_select (
+      .flag({
+        config_event,
+        exposure_result.parity_error,
+        position_result.parity_error,
+        throttle_result.parity_error,
+        book_result.parity_error
+      }),
+      .flag_table({
+        config_table,
+        exposure_result.parity_table,
+        position_result.parity_table,
+        throttle_result.parity_table,
+        book_result.parity_table
+      }),
+      .flag_index({
+        config_index,
+        exposure_result.parity_index,
+        position_result.parity_index,
+        throttle_result.parity_index,
+        book_result.parity_index
+      }),
+      .table_id(parity_table),
+      .index(parity_index)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
