@@ -2,15 +2,13 @@
 -Weverything
 -Werror
 
-// The file list holds every unit, and a build with a feature disabled leaves that feature's
-// modules uninstantiated.
--Wno-unused-def
-
-// Package constants also serve the testbench and the units that are not built yet.
+// Some package constants serve only the testbench or the checkers, a few only name figures of
+// the specification, and the cancel constants go unread in the build without mass cancel.
 -Wno-unused-package-parameter
--Wno-unused-package-typedef
 
-// A FIFO flag that a unit has no use for is left open.
+// An output that a unit has no use for is left open (FIFO flags and counts, the outputs of a
+// book lookup that only the other operation kind needs, multiplier tags and saturation flags,
+// the tag compare of a state store and the walker port of a previous-link table).
 -Wno-empty-output-connection
 
 // Interface fields that no unit of this build reads (see the scoped waivers of the Verilator

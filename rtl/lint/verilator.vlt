@@ -2,9 +2,9 @@
 
 // Waivers for verilator --lint-only -Wall. Every lint_off names its file and its reason.
 
-// Package constants also serve the testbench and the units that are not built yet.
+// Some package constants serve only the testbench or the checkers, and a few only name figures
+// of the specification.
 lint_off -rule UNUSEDPARAM -file "*rtl/ptg_pkg.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/ptg_hash_pkg.sv"
 
 // The LENGTH and LOCATE present bits reach the checks through their own record fields, and no
 // unit of this build reads the session layout of the record.
@@ -26,7 +26,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*quantity*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_verdict_if.sv" -match "*price*"
 
 // Exposure and position take the account, instrument and side of an operation from their own
-// keys and prefetch, so only the book's checker reads these fields of the book result.
+// keys and prefetch, so only their checkers read these fields of the book result. Only the book
+// testbench reads its source and kind.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_book_if.sv" -match "*'source'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_book_if.sv" -match "*'kind'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_book_if.sv" -match "*'account'*"
@@ -58,7 +59,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_kill_host_if.sv" -match "*write_d
 
 // Without the mass-cancel generator the walker, the builder and their ports are absent, so the
 // fields of their interfaces are tied off and unread (and the audit record fields as well
-// without the audit stream).
+// without the audit stream). With it, the builder takes only the order fields that a cancel
+// carries and the field layout, side codes and kind of the cancel template, and only the
+// checkers read the strobe and session layout of the layout answer.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_walk_kill_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_walk_list_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_walk_order_if.sv"
