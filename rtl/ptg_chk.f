@@ -25,8 +25,9 @@ rtl/chk/ptg_position_chk.sv
 rtl/chk/ptg_ram_sp_chk.sv
 rtl/chk/ptg_scope_lists_chk.sv
 rtl/chk/ptg_scope_lists_table_chk.sv
-rtl/chk/ptg_shift_queue_chk.sv
 rtl/chk/ptg_sequencer_chk.sv
+rtl/chk/ptg_shift_queue_chk.sv
+rtl/chk/ptg_state_result_chk.sv
 rtl/chk/ptg_verdict_chk.sv
 rtl/chk/ptg_throttle_chk.sv
 rtl/chk/ptg_cancel_builder_chk.sv

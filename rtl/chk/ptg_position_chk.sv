@@ -1,11 +1,6 @@
 module ptg_position_chk (
     input logic clk,
     input logic rst_n,
-    input logic key_valid,
-    input logic check_valid,
-    input logic c0,
-    input ptg_pkg::source_e source,
-    input logic book_valid,
     input logic book_effective,
     input logic [ptg_pkg::ACCOUNT_ID_WIDTH-1:0] book_account,
     input logic [ptg_pkg::INSTRUMENT_ID_WIDTH-1:0] book_instrument,
@@ -14,48 +9,10 @@ module ptg_position_chk (
     input ptg_pkg::source_e c1_source,
     input logic c1_in_use,
     input ptg_pkg::side_e c1_side,
-    input logic [ptg_pkg::INSTRUMENT_ID_WIDTH+ptg_pkg::ACCOUNT_ID_WIDTH:0] c1_tag,
-    input logic result_valid,
-    input ptg_pkg::source_e result_source,
-    input ptg_pkg::reason_vector_t result_fail,
-    input logic parity_error,
-    input ptg_pkg::table_e parity_table
+    input logic [ptg_pkg::INSTRUMENT_ID_WIDTH+ptg_pkg::ACCOUNT_ID_WIDTH:0] c1_tag
 );
 
   import ptg_pkg::*;
-
-  localparam int CommitDelay = C_COMMIT - C_KEYS;
-
-  localparam reason_vector_t OwnFails = (reason_vector_t'(1) << int'(REASON_PARITY))
-      | (reason_vector_t'(1) << int'(REASON_POSITION_FULL))
-      | (reason_vector_t'(1) << int'(REASON_SHORT_SELL));
-
-  // keys of the last few cycles
-  logic [CommitDelay-1:0] key_history;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      key_history <= '0;
-    end else begin
-      key_history <= {key_history[CommitDelay-2:0], key_valid};
-    end
-  end
-
-  // order timing
-  order_commit_follows_keys :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      key_valid |-> ##CommitDelay c0 && source == SOURCE_ORDER);
-
-  order_commit_has_keys :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      c0 && source == SOURCE_ORDER |-> key_history[CommitDelay-1]);
-
-  check_at_order_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      c0 && source == SOURCE_ORDER |-> check_valid);
-
-  book_in_c1 :
-  assert property (@(posedge clk) disable iff (!rst_n) c0 && source != SOURCE_HOST |=> book_valid);
 
   // an effective report changes the pair and side that were prefetched for it
   report_matches_prefetch :
@@ -63,41 +20,11 @@ module ptg_position_chk (
       c1_valid && c1_source == SOURCE_REPORT && c1_in_use && book_effective |->
       c1_tag == {book_instrument, book_account, 1'b1} && book_side == c1_side);
 
-  // result in C0 + 2 of every operation, fail bits of this unit for orders only
-  result_follows_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      c0 |-> ##2 result_valid && result_source == $past(
-      source, 2
-  ));
-
-  result_has_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> $past(c0, 2));
-
-  result_fail_own :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid |-> (result_fail & ~OwnFails) == '0
-      && (result_source == SOURCE_ORDER || result_fail == '0));
-
-  result_parity_table :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && parity_error |-> parity_table == TABLE_POSITION
-      && result_source != SOURCE_HOST);
-
-  result_parity_fail :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && result_source == SOURCE_ORDER |->
-      result_fail[int'(REASON_PARITY)] == parity_error);
-
 endmodule
 
 bind ptg_position ptg_position_chk u_ptg_position_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .key_valid      (order_record.key_valid),
-    .check_valid    (check.valid),
-    .c0             (commit.c0),
-    .source         (commit.source),
-    .book_valid     (book.valid),
     .book_effective (book.effective),
     .book_account   (book.account),
     .book_instrument(book.instrument),
@@ -106,10 +33,25 @@ bind ptg_position ptg_position_chk u_ptg_position_chk (
     .c1_source      (c1_source),
     .c1_in_use      (c1_in_use),
     .c1_side        (c1_side),
-    .c1_tag         (c1_tag),
-    .result_valid   (result.valid),
-    .result_source  (result.source),
-    .result_fail    (result.fail),
-    .parity_error   (result.parity_error),
-    .parity_table   (result.parity_table)
+    .c1_tag         (c1_tag)
+);
+
+bind ptg_position ptg_state_result_chk #(
+    .OWN_FAILS((ptg_pkg::reason_vector_t'(1) << int'(ptg_pkg::REASON_PARITY))
+        | (ptg_pkg::reason_vector_t'(1) << int'(ptg_pkg::REASON_POSITION_FULL))
+        | (ptg_pkg::reason_vector_t'(1) << int'(ptg_pkg::REASON_SHORT_SELL))),
+    .TABLE_ID(ptg_pkg::TABLE_POSITION)
+) u_ptg_state_result_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .key_valid    (order_record.key_valid),
+    .check_valid  (check.valid),
+    .c0           (commit.c0),
+    .source       (commit.source),
+    .book_valid   (book.valid),
+    .result_valid (result.valid),
+    .result_source(result.source),
+    .result_fail  (result.fail),
+    .parity_error (result.parity_error),
+    .parity_table (result.parity_table)
 );

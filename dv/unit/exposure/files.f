@@ -18,4 +18,5 @@ rtl/ptg_position.sv
 rtl/chk/ptg_exposure_store_chk.sv
 rtl/chk/ptg_exposure_chk.sv
 rtl/chk/ptg_position_chk.sv
+rtl/chk/ptg_state_result_chk.sv
 dv/unit/exposure/tb_ptg_exposure.sv
