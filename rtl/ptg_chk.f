@@ -23,11 +23,14 @@ rtl/chk/ptg_kill_chk.sv
 rtl/chk/ptg_lookup_chk.sv
 rtl/chk/ptg_mul_sat_chk.sv
 rtl/chk/ptg_notice_chk.sv
+rtl/chk/ptg_parity_select_chk.sv
 rtl/chk/ptg_position_chk.sv
 rtl/chk/ptg_ram_sp_chk.sv
 rtl/chk/ptg_scope_lists_chk.sv
 rtl/chk/ptg_scope_lists_table_chk.sv
 rtl/chk/ptg_sequencer_chk.sv
+rtl/chk/ptg_shift_queue_chk.sv
+rtl/chk/ptg_state_result_chk.sv
 rtl/chk/ptg_verdict_chk.sv
 rtl/chk/ptg_throttle_chk.sv
 rtl/chk/ptg_cancel_builder_chk.sv
