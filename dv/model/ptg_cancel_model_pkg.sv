@@ -14,6 +14,8 @@ package ptg_cancel_model_pkg;
   localparam bit [1:0] RecordGenerated = 2'd1;
   localparam int ImageLengthBit = 512;
   localparam int ImageTemplateBit = 520;
+  localparam int TableCancelMarks = 15;
+  localparam int MarksWordSlots = 64;
 
   typedef byte unsigned cancel_bytes_t[$];
 
@@ -21,7 +23,9 @@ package ptg_cancel_model_pkg;
     int     scope;
     int     id;
     bit     set;
+    bit     mass;
     longint write;
+    longint released;
   } pass_request_t;
 
   // a generated cancel as the model builds it
@@ -64,6 +68,11 @@ package ptg_cancel_model_pkg;
     int passes_planned;
     int bad_entries;
 
+    // order-store slots and words of the record of cancelled slots with inverted parity
+    bit store_bad[int];
+    bit marks_bad[int];
+    local bit marks_reported[int];
+
     function new(ptg_model model);
       this.model = model;
       reset();
@@ -82,7 +91,9 @@ package ptg_cancel_model_pkg;
       r.scope = int'(data[2:1]);
       r.id = r.scope == KILL_GLOBAL ? 0 : int'(data[31:16]);
       r.set = data[0];
+      r.mass = data[KillMassCancelBit];
       r.write = accept;
+      r.released = -1;
       if (!model.mass_cancel_en || !data[KillMassCancelBit]) return 1'b0;
       if (r.scope > KILL_ACCOUNT) return 1'b0;
       if (r.scope == KILL_SESSION && r.id >= NUM_SESSIONS) return 1'b0;
@@ -230,10 +241,13 @@ package ptg_cancel_model_pkg;
     function void plan_pass(int scope, int id, longint cycle, bit scan, ref ptg_cancel planned[$]);
       int slots[$];
       int position = 0;
+      marks_reported.delete();
       visit_order(scope, id, scan, slots);
       foreach (slots[i]) begin
         ptg_cancel c;
+        if (!store_good(slots[i])) continue;
         if (!kill_set(slots[i], cycle)) continue;
+        if (!marks_good(slots[i])) continue;
         c = build(slots[i], cycle);
         c.pass = passes_planned;
         c.position = position++;
@@ -243,6 +257,51 @@ package ptg_cancel_model_pkg;
         cancels_generated++;
       end
       passes_planned++;
+    endfunction
+
+    // a visit that reads a bad order-store entry builds no cancel
+    function bit store_good(int slot);
+      if (!store_bad.exists(slot)) return 1'b1;
+      model.parity_event(TableOrderStore, slot);
+      return 1'b0;
+    endfunction
+
+    // A bad word counts every slot in it as cancelled. The tests keep one live order of the pass
+    // in such a word, so one event stands for every read of it.
+    function bit marks_good(int slot);
+      int word = slot / MarksWordSlots;
+      if (!marks_bad.exists(word)) return 1'b1;
+      if (!marks_reported.exists(word)) model.parity_event(TableCancelMarks, word);
+      marks_reported[word] = 1'b1;
+      return 1'b0;
+    endfunction
+
+    // a list prefix, then the scan in slot order that skips the cancelled and the bad words
+    function void scan_after_error(int scope, int id, int prefix, output int slots[$]);
+      int list_slots[$];
+      int scan_slots[$];
+      bit taken[int];
+      slots.delete();
+      visit_order(scope, id, 1'b0, list_slots);
+      visit_order(scope, id, 1'b1, scan_slots);
+      for (int i = 0; i < prefix && i < list_slots.size(); i++) begin
+        slots.push_back(list_slots[i]);
+        taken[list_slots[i]] = 1'b1;
+      end
+      foreach (scan_slots[i])
+        if (!taken.exists(scan_slots[i]) && !marks_bad.exists(scan_slots[i] / MarksWordSlots))
+          slots.push_back(scan_slots[i]);
+    endfunction
+
+    // Release cycles of queued requests while no order-side message is in flight: due at w + 36,
+    // the oldest first and one per cycle.
+    static function void release_cycles(ref pass_request_t queued[$]);
+      longint previous = LongintMin;
+      foreach (queued[i]) begin
+        longint due = queued[i].write + PassStartDelay;
+        queued[i].released = due > previous + 1 ? due : previous + 1;
+        previous = queued[i].released;
+      end
     endfunction
 
     // KILL_STATUS once every pass has ended

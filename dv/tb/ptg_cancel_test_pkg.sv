@@ -19,6 +19,16 @@ package ptg_cancel_test_pkg;
   localparam int LinkAccountNext = 2;
   localparam int PassLimitBase = 4000;
   localparam int PollCycles = 16;
+  localparam int FlipOrderStore = 9;
+  localparam int FlipCancelMarks = 15;
+  localparam int UpperLayout = 2;
+  localparam int UpperNewTemplate = 6;
+  localparam int UpperCancelTemplate = 7;
+  localparam int UpperImageLength = 32;
+  localparam int LongImageLength = 60;
+  localparam int BankEdge = 6;
+
+  typedef bit [31:0] word_queue_t[$];
 
   // a generated cancel as it left the egress
   class ptg_seen_cancel;
@@ -293,8 +303,15 @@ package ptg_cancel_test_pkg;
       return t;
     endfunction
 
+    static function word_queue_t image_words(byte unsigned image[64], int length, int template_index);
+      word_queue_t words;
+      for (int w = 0; w < 16; w++)
+        words.push_back({image[4*w+3], image[4*w+2], image[4*w+1], image[4*w]});
+      words.push_back({20'b0, 4'(template_index), 8'(length)});
+      return words;
+    endfunction
+
     task setup_full_layout();
-      bit [31:0] words[$];
       byte unsigned image[64];
       int entries = 0;
       write_template(TableOrderTemplate, FullNewTemplate, full_template(ORDER_NEW));
@@ -306,10 +323,7 @@ package ptg_cancel_test_pkg;
       image[0] = 8'h43;
       image[1] = 8'h46;
       image[FullLocateOffset] = 8'h01;
-      for (int w = 0; w < 16; w++)
-        words.push_back({image[4*w+3], image[4*w+2], image[4*w+1], image[4*w]});
-      words.push_back({20'b0, 4'(FullCancelTemplate), 8'(FullImageLength)});
-      config_write(TableCancelImage, FullLayout, words);
+      config_write(TableCancelImage, FullLayout, image_words(image, FullImageLength, FullCancelTemplate));
       entries++;
       for (int s = 56; s < 60; s++) begin
         write_session(s, 1'b1, FullLayout);
@@ -461,6 +475,13 @@ package ptg_cancel_test_pkg;
     endtask
 
     function void compare_cancel(ptg_cancel c, int seen_index, longint write, string label);
+      string text = cancel_differs(c, seen_index, write);
+      if (text != "")
+        ptg_log::error($sformatf("%s: %s left in cycle %0d differs:%s", label, c.describe(),
+                                 monitor.seen[seen_index].first(), text));
+    endfunction
+
+    function string cancel_differs(ptg_cancel c, int seen_index, longint write);
       ptg_seen_cancel s = monitor.seen[seen_index];
       string text = "";
       if (s.session != c.session) text = {text, $sformatf(" session %0d", s.session)};
@@ -486,8 +507,7 @@ package ptg_cancel_test_pkg;
                                     monitor.time_at(write + PassStartDelay), monitor.time_at(s.first()))};
         end
       end
-      if (text != "")
-        ptg_log::error($sformatf("%s: %s left in cycle %0d differs:%s", label, c.describe(), s.first(), text));
+      return text;
     endfunction
 
     // service order seen on the egress
@@ -988,6 +1008,7 @@ package ptg_cancel_test_pkg;
         if (n == 1) kill_write(KILL_SESSION, killed_session, 1'b0, done);
         settle_book();
       end
+      rate_sparse_passes();
       finish_cancel_test();
     endtask
 
@@ -1495,6 +1516,984 @@ package ptg_cancel_test_pkg;
       check_counters();
     endtask
 
+    task flip_parity(input int what, input int index);
+      monitor.flip_word = what;
+      monitor.flip_slot = index;
+      while (monitor.flip_slot >= 0) @(posedge vif.clk);
+    endtask
+
+    // the build cycle that a cancel's audit record carries
+    function longint build_cycle(int seen_index);
+      bit [63:0] stamp;
+      longint c;
+      if (seen_index >= monitor.records.size()) return -1;
+      stamp = monitor.records[seen_index].beats[4];
+      c = longint'((stamp - monitor.time_base) * 100 / 256);
+      while (monitor.time_at(c) < stamp) c++;
+      while (monitor.time_at(c - 1) >= stamp) c--;
+      return c;
+    endfunction
+
+    function void check_once(int first_seen, string label);
+      bit taken[string];
+      for (int i = first_seen; i < monitor.seen.size(); i++) begin
+        string key = $sformatf("%0d/%016h", monitor.seen[i].session, key_of(monitor.seen[i]));
+        if (taken.exists(key))
+          ptg_log::error($sformatf("%s: order %s cancelled twice in one pass (cancel %0d)", label, key,
+                                   i - first_seen));
+        taken[key] = 1'b1;
+      end
+    endfunction
+
+    // lists of one order each: a global pass over every session, account passes one after the
+    // other, and one account pass over an order of every session
+    task rate_sparse_passes();
+      int accounts[$];
+      int spread_account;
+      longint accepts[$];
+      ptg_cancel planned[$];
+      int first_seen;
+      longint done;
+      interval_stats_t stats;
+      string label;
+
+      add_accounts(33);
+      for (int i = 0; i < 32; i++) accounts.push_back(extra_accounts[i]);
+      spread_account = extra_accounts[32];
+      if (model.book.live_orders() != 0)
+        $display("book holds %0d live orders before the passes over single orders", model.book.live_orders());
+
+      label = "global pass over 64 sessions of one live order each";
+      for (int s = 0; s < NUM_SESSIONS; s++)
+        send(book_order(s, account_pool[s % account_pool.size()], instrument_pool[s % 4]), 8);
+      settle_book();
+      exchange_settle();
+      quiet_pass(KILL_GLOBAL, 0, 0, label, planned, first_seen, stats);
+      void'(check_spacing(first_seen, planned.size(), 0, label, 1'b1));
+      check_pass_registers(1'b1);
+      exchange_settle();
+      kill_write(KILL_GLOBAL, 0, 1'b0, done);
+      settle_book();
+
+      // one pass per account, written in account order so that service order is write order
+      label = "account passes over 32 accounts of one live order each";
+      foreach (accounts[i])
+        send(book_order(1 + 2 * i, accounts[i], instrument_pool[i % 4]), 8);
+      settle_book();
+      exchange_settle();
+      planned.delete();
+      first_seen = monitor.seen.size();
+      exchange.holding = 1'b1;
+      foreach (accounts[i]) begin
+        longint accept;
+        mass_kill(KILL_ACCOUNT, accounts[i], 1'b1, accept);
+        accepts.push_back(accept);
+      end
+      wait_book(accepts[accepts.size()-1]);
+      foreach (accounts[i])
+        cancel_model.plan_pass(KILL_ACCOUNT, accounts[i], accepts[i] + PassStartDelay, 1'b0, planned);
+      wait_passes(accepts[0], PassLimitBase + 400 * accounts.size(), done);
+      compare_pass(planned, first_seen, accepts[0], label);
+      stats = check_spacing(first_seen, planned.size(), 1 << 30, label);
+      $display("%s: kill writes from cycle %0d to %0d, no rule spans passes, so the intervals between the passes' single cancels are measured only",
+               label, accepts[0], accepts[accepts.size()-1]);
+      print_spacing(stats, label);
+      check_pass_registers(1'b1);
+      exchange_settle();
+      foreach (accounts[i]) kill_write(KILL_ACCOUNT, accounts[i], 1'b0, done);
+      settle_book();
+
+      label = "account pass over one live order of every session";
+      for (int s = 0; s < NUM_SESSIONS; s++)
+        send(book_order(s, spread_account, instrument_pool[s % 4]), 8);
+      settle_book();
+      exchange_settle();
+      quiet_pass(KILL_ACCOUNT, spread_account, 0, label, planned, first_seen, stats);
+      void'(check_spacing(first_seen, planned.size(), 0, label, 1'b1));
+      check_pass_registers(1'b1);
+      exchange_settle();
+      kill_write(KILL_ACCOUNT, spread_account, 1'b0, done);
+      settle_book();
+    endtask
+
+    // a live order of the session that is alone in its word of the record of cancelled slots, at
+    // list or scan place min_place or later, and outside the word of slot avoid
+    function int lone_slot(int session, bit scan, int min_place, int avoid);
+      int slots[$];
+      int count[int];
+      int found = -1;
+      cancel_model.visit_order(KILL_SESSION, session, scan, slots);
+      foreach (slots[i]) begin
+        int word = slots[i] / MarksWordSlots;
+        count[word] = count.exists(word) ? count[word] + 1 : 1;
+      end
+      foreach (slots[i])
+        if (i >= min_place && count[slots[i] / MarksWordSlots] == 1 &&
+            (avoid < 0 || slots[i] / MarksWordSlots != avoid / MarksWordSlots))
+          found = slots[i];
+      return found;
+    endfunction
+
+    // parity errors in what the walker reads: an order-store entry, or a word of its record of
+    // cancelled slots during a walk, during a scan after a list error and during a later scan
+    task test_cancel_walker_parity(input bit marks);
+      int others[$] = '{12, 14, 16};
+      configure_cancel();
+      if (!marks) begin
+        fill_book('{6}, account_pool, 80);
+        fill_book(others, account_pool, 100);
+        settle_book();
+        exchange_settle();
+        store_phase(KILL_SESSION, 6);
+        store_phase(KILL_ACCOUNT, account_pool[3]);
+        finish_cancel_test();
+        return;
+      end
+
+      // orders placed so that one order of each session sits alone in a word
+      fill_book('{6}, account_pool, 1);
+      fill_book('{8, 10}, account_pool, 60);
+      fill_book(others, account_pool, 100);
+      fill_book('{6}, account_pool, 50);
+      fill_book('{8}, account_pool, 1);
+      fill_book(others, account_pool, 70);
+      fill_book('{10}, account_pool, 1);
+      fill_book(others, account_pool, 70);
+      fill_book('{8}, account_pool, 1);
+      settle_book();
+      exchange_settle();
+      marks_phase(6, 1'b0);
+      marks_scan_phase(8);
+      marks_phase(10, 1'b1);
+      $display("scope lists not read back: the inverted link keeps its bad parity and every host read of it is a parity event");
+      finish_cancel_test(1'b0);
+    endtask
+
+    task store_phase(input int scope, input int id);
+      int slots[$];
+      int bad;
+      ptg_cancel planned[$];
+      int first_seen;
+      interval_stats_t stats;
+      longint done;
+      string label = $sformatf("%s pass with a bad order-store entry", scope == KILL_SESSION ? "session" : "account");
+      reg_write(RegParityLog, 32'h0);
+      cancel_model.visit_order(scope, id, 1'b0, slots);
+      bad = slots[slots.size() * 2 / 3];
+      flip_parity(FlipOrderStore, bad);
+      cancel_model.store_bad[bad] = 1'b1;
+      quiet_pass(scope, id, MAX_MSG_BEATS - 1, label, planned, first_seen, stats);
+      cancel_model.store_bad.delete();
+      check_once(first_seen, label);
+      if (seen_index_of(model.book.store[bad].session, model.book.store[bad].clordid, first_seen) >= 0)
+        ptg_log::error($sformatf("%s: a cancel was built from the bad entry of slot %0d", label, bad));
+      reg_check(RegParityLog, model.parity_log(), {label, ": PARITY_LOG"});
+      reg_check(RegParityCount, model.parity_count, {label, ": PARITY_COUNT"});
+      $display("%s: slot %0d at list place %0d of %0d skipped, %0d cancels", label, bad,
+               slots.size() * 2 / 3, slots.size(), monitor.seen.size() - first_seen);
+      check_pass_registers(1'b1);
+
+      // The entry is repaired before the exchange answers, because a report that meets a bad
+      // order-store entry raises the global kill. A second pass cancels the order left behind.
+      flip_parity(FlipOrderStore, bad);
+      exchange_settle();
+      quiet_pass(scope, id, MAX_MSG_BEATS - 1, {label, ", entry repaired"}, planned, first_seen, stats);
+      if (planned.size() != 1 || planned[0].slot != bad)
+        ptg_log::error($sformatf("%s: the model plans %0d cancels after the repair, expected only slot %0d",
+                                 label, planned.size(), bad));
+      check_pass_registers(1'b1);
+      exchange_settle();
+      kill_write(scope, id, 1'b0, done);
+      settle_book();
+    endtask
+
+    // a bad word during a walk, or during the scan of lists that a list error left untrusted
+    task marks_phase(input int session, input bit scan);
+      int lone;
+      int word;
+      ptg_cancel planned[$];
+      int first_seen;
+      longint accept;
+      longint done;
+      string label = scan ? "session pass by scan of untrusted lists with a bad word of the record" :
+          "session pass with a bad word of the record of cancelled slots";
+      reg_write(RegParityLog, 32'h0);
+      lone = lone_slot(session, scan, scan ? 20 : 30, -1);
+      if (lone < 0) begin
+        ptg_log::error($sformatf("%s: no order of session %0d alone in its word late in the pass", label, session));
+        return;
+      end
+      word = lone / MarksWordSlots;
+      first_seen = monitor.seen.size();
+      exchange.holding = 1'b1;
+      mass_kill(KILL_SESSION, session, 1'b1, accept);
+      wait_book(accept);
+      cancel_model.marks_bad[word] = 1'b1;
+      cancel_model.plan_pass(KILL_SESSION, session, accept + PassStartDelay, scan, planned);
+      cancel_model.marks_bad.delete();
+
+      // the record is cleared at the pass start, so the word goes bad once the first cancel is out
+      wait_first_cancel(first_seen, PassLimitBase);
+      flip_parity(FlipCancelMarks, word);
+      wait_passes(accept, PassLimitBase + CancelSpacing * 8 * planned.size(), done);
+      compare_pass(planned, first_seen, accept, label);
+      check_once(first_seen, label);
+      reg_check(RegParityLog, model.parity_log(), {label, ": PARITY_LOG"});
+      reg_check(RegParityCount, model.parity_count, {label, ": PARITY_COUNT"});
+      $display("%s: word %0d holds slot %0d, the only order of session %0d in it, %0d cancels", label,
+               word, lone, session, monitor.seen.size() - first_seen);
+      check_pass_registers(1'b1);
+      exchange_settle();
+      kill_write(KILL_SESSION, session, 1'b0, done);
+      settle_book();
+    endtask
+
+    task marks_scan_phase(input int session);
+      int list_slots[$];
+      int head;
+      int lone;
+      int word;
+      int first_seen;
+      int got;
+      int matched = -1;
+      longint accept;
+      longint done;
+      bit [31:0] count_value;
+      string label = "session pass with a list parity error and a bad word of the record";
+      reg_write(RegParityLog, 32'h0);
+      cancel_model.visit_order(KILL_SESSION, session, 1'b0, list_slots);
+      head = list_slots[0];
+      lone = lone_slot(session, 1'b1, 20, head);
+      if (lone < 0) begin
+        ptg_log::error($sformatf("%s: no order of session %0d alone in its word late in slot order", label, session));
+        return;
+      end
+      word = lone / MarksWordSlots;
+
+      // the head's link goes bad before the write, so the walk breaks at its first step
+      flip_parity(LinkSessionNext, head);
+      first_seen = monitor.seen.size();
+      exchange.holding = 1'b1;
+      mass_kill(KILL_SESSION, session, 1'b1, accept);
+      wait_book(accept);
+      wait_first_cancel(first_seen, PassLimitBase);
+      flip_parity(FlipCancelMarks, word);
+      wait_passes(accept, PassLimitBase + CancelSpacing * 8 * list_slots.size(), done);
+
+      // the head or nothing from the list, then the scan without the cancelled and the bad word
+      got = monitor.seen.size() - first_seen;
+      cancel_model.marks_bad[word] = 1'b1;
+      for (int prefix = 0; prefix <= 2 && matched < 0; prefix++) begin
+        int slots[$];
+        bit same;
+        cancel_model.scan_after_error(KILL_SESSION, session, prefix, slots);
+        same = slots.size() == got;
+        for (int i = 0; i < got && same; i++)
+          same = monitor.seen[first_seen+i].session == model.book.store[slots[i]].session &&
+              key_of(monitor.seen[first_seen+i]) == model.book.store[slots[i]].clordid;
+        if (same) begin
+          matched = prefix;
+          foreach (slots[i]) begin
+            compare_cancel(cancel_model.build(slots[i], accept + PassStartDelay), first_seen + i, accept, label);
+            cancel_model.cancels_generated++;
+          end
+        end
+      end
+      cancel_model.marks_bad.delete();
+      if (matched < 0)
+        ptg_log::error($sformatf("%s: %0d cancels are not the list up to the head followed by a scan that skips the cancelled orders and word %0d (slot %0d), a cancel of that slot is %s",
+                                 label, got, word, lone,
+                                 seen_index_of(session, model.book.store[lone].clordid, first_seen) >= 0 ? "present" : "absent"));
+      else
+        $display("%s: head slot %0d, %0d from the list, then the scan, word %0d (slot %0d) skipped, %0d cancels",
+                 label, head, matched, word, lone, got);
+      check_once(first_seen, label);
+      model.parity_event(TableScopeList, head);
+      model.parity_event(TableCancelMarks, word);
+      reg_check(RegParityLog, model.parity_log(), {label, ": PARITY_LOG"});
+      reg_check(RegParityCount, model.parity_count, {label, ": PARITY_COUNT"});
+      check_pass_registers(1'b1);
+
+      // the confirms unlink orders beside the bad link, and how often they read it is not specified
+      exchange_settle();
+      reg_read(RegParityCount, count_value);
+      $display("%s: PARITY_COUNT %0d after the confirms, %0d expected from the pass", label, count_value,
+               model.parity_count);
+      model.parity_count = count_value;
+      kill_write(KILL_SESSION, session, 1'b0, done);
+      settle_book();
+    endtask
+
+    // kill writes 2 to 10 cycles apart over global, session and account scopes
+    task test_cancel_kill_stream();
+      int sessions[$];
+      int accounts[$];
+      int bulk_sessions[$];
+      int bulk_accounts[$];
+      configure_cancel();
+      for (int i = 0; i < 12; i++) begin
+        sessions.push_back(i);
+        accounts.push_back(account_pool[i]);
+      end
+      for (int s = 20; s < 56; s++) bulk_sessions.push_back(s);
+      for (int i = 12; i < account_pool.size(); i++) bulk_accounts.push_back(account_pool[i]);
+
+      stream_book(sessions, accounts);
+      fill_book(bulk_sessions, bulk_accounts, 320);
+      settle_book();
+      exchange_settle();
+      stream_phase(1'b1, sessions, accounts);
+      stream_clear(sessions, accounts);
+
+      stream_book(sessions, accounts);
+      settle_book();
+      exchange_settle();
+      stream_phase(1'b0, sessions, accounts);
+      stream_clear(sessions, accounts);
+      finish_cancel_test();
+    endtask
+
+    // each session holds orders of two accounts, and each account orders of two sessions
+    task stream_book(input int sessions[$], input int accounts[$]);
+      foreach (sessions[i])
+        for (int n = 0; n < 6; n++)
+          send(book_order(sessions[i], accounts[(i + n % 2) % accounts.size()], instrument_pool[n % 4]), 8);
+    endtask
+
+    task stream_clear(input int sessions[$], input int accounts[$]);
+      longint done;
+      exchange_settle();
+      kill_write(KILL_GLOBAL, 0, 1'b0, done);
+      foreach (sessions[i]) kill_write(KILL_SESSION, sessions[i], 1'b0, done);
+      foreach (accounts[i]) kill_write(KILL_ACCOUNT, accounts[i], 1'b0, done);
+      settle_book();
+    endtask
+
+    task stream_phase(input bit behind_global, input int sessions[$], input int accounts[$]);
+      ptg_host_request requests[$];
+      pass_request_t queued[$];
+      ptg_cancel planned[$];
+      int first_seen = monitor.seen.size();
+      int writes = 48;
+      int mass_writes = 0;
+      int spacing_min = 1 << 30;
+      int spacing_max = 0;
+      longint start;
+      longint global_accept = -1;
+      longint done;
+      string label = behind_global ? "kill stream behind a global pass" : "kill stream";
+      exchange.holding = 1'b1;
+      if (behind_global) begin
+        mass_kill(KILL_GLOBAL, 0, 1'b1, global_accept);
+        wait_first_cancel(first_seen, PassLimitBase);
+      end
+
+      start = vif.cycle + 10;
+      for (int i = 0; i < writes; i++) begin
+        ptg_host_request request = new();
+        int pick = rng.below(100);
+        int scope = behind_global && pick < 8 ? KILL_GLOBAL : pick < 54 ? KILL_SESSION : KILL_ACCOUNT;
+        int id = scope == KILL_SESSION ? sessions[rng.below(sessions.size())] :
+            scope == KILL_ACCOUNT ? accounts[rng.below(accounts.size())] : 0;
+        bit mass = rng.chance(70);
+        bit set = scope == KILL_GLOBAL || !behind_global || rng.chance(85);
+        start += rng.range(2, 10);
+        request.write = 1'b1;
+        request.address = RegKillControl;
+        request.data = {16'(id), 12'b0, mass, 2'(scope), set};
+        request.strobe = 4'hf;
+        request.start_cycle = start;
+        host.writes.push_back(request);
+        requests.push_back(request);
+      end
+      while (!requests[requests.size()-1].done) @(posedge vif.clk);
+
+      // the queue of requests: the global write, then every write that sets a kill or asks for a pass
+      if (behind_global) begin
+        pass_request_t g = '{KILL_GLOBAL, 0, 1'b1, 1'b1, global_accept, -1};
+        queued.push_back(g);
+      end
+      foreach (requests[i]) begin
+        pass_request_t r;
+        if (requests[i].response != RespOkay)
+          ptg_log::error($sformatf("%s: kill write %0d answered %0d", label, i, requests[i].response));
+        if (i > 0) begin
+          int gap = int'(requests[i].accept - requests[i-1].accept);
+          if (gap < spacing_min) spacing_min = gap;
+          if (gap > spacing_max) spacing_max = gap;
+        end
+        void'(cancel_model.kill_write(requests[i].accept, requests[i].data));
+        r.scope = int'(requests[i].data[2:1]);
+        r.id = int'(requests[i].data[31:16]);
+        r.set = requests[i].data[0];
+        r.mass = requests[i].data[KillMassCancelBit];
+        r.write = requests[i].accept;
+        r.released = -1;
+        if (r.mass) mass_writes++;
+        if (r.set || r.mass) queued.push_back(r);
+      end
+      ptg_cancel_model::release_cycles(queued);
+      $display("%s: %0d kill writes (%0d with MASS_CANCEL) accepted %0d to %0d cycles apart, cycles %0d to %0d, last release in %0d",
+               label, writes, mass_writes, spacing_min, spacing_max, requests[0].accept,
+               requests[requests.size()-1].accept, queued[queued.size()-1].released);
+
+      if (behind_global) begin
+        // every request is released while the first global pass runs, so the passes that follow
+        // it take their scopes in rank order, each once, and global again only for a later write
+        pass_request_t order[$];
+        foreach (queued[i]) if (queued[i].mass && i > 0) order.push_back(queued[i]);
+        ptg_cancel_model::service_order(order);
+        cancel_model.plan_pass(KILL_GLOBAL, 0, vif.cycle, 1'b0, planned);
+        foreach (order[i]) cancel_model.plan_pass(order[i].scope, order[i].id, vif.cycle, 1'b0, planned);
+        wait_passes(global_accept, PassLimitBase + CancelSpacing * 4 * planned.size() + 400 * order.size(), done);
+        compare_pass(planned, first_seen, global_accept, label);
+        print_runs(first_seen, planned.size(), 40, label);
+        $display("%s: passes after the first global one:%0d, %0d cancels in all", label, order.size(), planned.size());
+      end else begin
+        wait_passes(requests[0].accept, PassLimitBase + 600 * mass_writes, done);
+        check_stream_passes(queued, first_seen, label);
+      end
+      check_pass_registers(1'b1);
+    endtask
+
+    // Passes found in the cancels by their scope's list. The walker's choice is checked against
+    // the model's release cycles in a window, because a pass end is seen only through its cancels.
+    function void check_stream_passes(pass_request_t queued[$], int first_seen, string label);
+      int pass_scope[$];
+      int pass_id[$];
+      int pass_first[$];
+      int pass_last[$];
+      longint low[$];
+      longint high[$];
+      int i = first_seen;
+      string text = "";
+      while (i < monitor.seen.size()) begin
+        int found = -1;
+        int slots[$];
+        foreach (queued[q]) begin
+          bit same;
+          if (!queued[q].mass || found >= 0) continue;
+          cancel_model.visit_order(queued[q].scope, queued[q].id, 1'b0, slots);
+          same = slots.size() > 0 && i + slots.size() <= monitor.seen.size();
+          for (int k = 0; k < slots.size() && same; k++)
+            same = monitor.seen[i+k].session == model.book.store[slots[k]].session &&
+                key_of(monitor.seen[i+k]) == model.book.store[slots[k]].clordid;
+          if (same) found = q;
+        end
+        if (found < 0) begin
+          ptg_log::error($sformatf("%s: cancels from %0d on are not the list of any scope with a pass request",
+                                   label, i - first_seen));
+          break;
+        end
+        begin
+          ptg_cancel planned[$];
+          cancel_model.plan_pass(queued[found].scope, queued[found].id, LongintMax, 1'b0, planned);
+          foreach (planned[k]) compare_cancel(planned[k], i + k, queued[0].write, label);
+          pass_scope.push_back(queued[found].scope);
+          pass_id.push_back(queued[found].id);
+          pass_first.push_back(i);
+          pass_last.push_back(i + planned.size() - 1);
+          i += planned.size();
+        end
+      end
+
+      // choice windows from the builds of the previous pass and of this one
+      foreach (pass_first[j]) begin
+        low.push_back(j == 0 ? LongintMin / 2 : build_cycle(pass_last[j-1]) - 48);
+        high.push_back(build_cycle(pass_first[j]) - 7);
+        text = {text, $sformatf(" %s %0d,", pass_scope[j] == KILL_SESSION ? "session" : "account", pass_id[j])};
+      end
+      $display("%s: %0d passes:%s", label, pass_first.size(), text);
+
+      foreach (queued[q]) begin
+        int rank = ptg_cancel_model::service_rank(queued[q].scope, queued[q].id);
+        int served = -1;
+        if (!queued[q].mass) continue;
+        foreach (pass_first[j])
+          if (served < 0 && pass_scope[j] == queued[q].scope && pass_id[j] == queued[q].id &&
+              high[j] + 3 >= queued[q].released)
+            served = j;
+        if (served < 0) begin
+          ptg_log::error($sformatf("%s: request of scope %0d id %0d written in %0d, released in %0d, has no pass",
+                                   label, queued[q].scope, queued[q].id, queued[q].write, queued[q].released));
+          continue;
+        end
+        // a pass of lower rank chosen while this request waited
+        foreach (pass_first[j])
+          if (j < served && queued[q].released <= low[j] - 2 &&
+              ptg_cancel_model::service_rank(pass_scope[j], pass_id[j]) > rank)
+            ptg_log::error($sformatf("%s: pass %0d (scope %0d id %0d) chosen after cycle %0d while the request of scope %0d id %0d released in %0d waited",
+                                     label, j, pass_scope[j], pass_id[j], low[j], queued[q].scope,
+                                     queued[q].id, queued[q].released));
+      end
+
+      // a second pass of a scope needs a request released after the first was taken
+      foreach (pass_first[j])
+        for (int k = 0; k < j; k++)
+          if (pass_scope[k] == pass_scope[j] && pass_id[k] == pass_id[j]) begin
+            bit reason = 1'b0;
+            foreach (queued[q])
+              if (queued[q].mass && queued[q].scope == pass_scope[j] && queued[q].id == pass_id[j] &&
+                  queued[q].released > low[k] && queued[q].released <= high[j] + 3)
+                reason = 1'b1;
+            if (!reason)
+              ptg_log::error($sformatf("%s: pass %0d repeats pass %0d of scope %0d id %0d without a request released in between",
+                                       label, j, k, pass_scope[j], pass_id[j]));
+          end
+    endfunction
+
+    // review case T3: a session kill with mass cancel is cleared and the global kill set without it
+    // while an order of the session released just before the global kill waits in the egress
+    task test_cancel_release_race();
+      int session = 5;
+      int fillers[4] = '{2, 4, 6, 8};
+      int offsets[4] = '{33, 27, 10, 12};
+      int latency;
+      int account;
+      configure_cancel();
+      account = account_pool[2];
+      host_write_latency(latency);
+      foreach (offsets[n]) begin
+        ptg_stimulus ahead[$];
+        ptg_stimulus order;
+        int first_seen = monitor.seen.size();
+        longint base = vif.cycle + 60;
+        longint planned_write = base + latency;
+        longint session_write = -1;
+        longint clear_write = -1;
+        longint global_write = -1;
+        longint order_left;
+        longint resume;
+        int at;
+        longint done;
+        bit with_fillers;
+        string label = $sformatf("T3 round %0d, order at w + %0d", n, offsets[n]);
+
+        // From w + 3, released orders ahead of the order of the session share the stalled egress
+        // with it. Without them, the egress stalls before the order arrives and the pass needs
+        // no drain.
+        with_fillers = offsets[n] >= 3 + FirstBeatSpacing;
+        exchange.holding = 1'b1;
+        for (int k = 0; with_fillers && 3 + FirstBeatSpacing * (k + 1) <= offsets[n]; k++) begin
+          ptg_stimulus s = book_order(k == 0 ? 10 : fillers[(k - 1) % 4], account_pool[k % 2], instrument_pool[k % 4]);
+          s.start_cycle = planned_write + 3 + FirstBeatSpacing * k;
+          s.expect_reason = REASON_NONE;
+          orders.queue.push_back(s);
+          ahead.push_back(s);
+        end
+        order = book_order(session, account, instrument_pool[1], SideBuy);
+        order.start_cycle = planned_write + offsets[n];
+        order.label = {label, ", the order of the session"};
+        orders.queue.push_back(order);
+        fork
+          begin
+            mass_kill(KILL_SESSION, session, 1'b1, session_write, base);
+            kill_write(KILL_SESSION, session, 1'b0, clear_write);
+            kill_write(KILL_GLOBAL, 0, 1'b1, global_write, planned_write + offsets[n] - 3 - latency);
+          end
+          begin
+            while (vif.cycle < planned_write + (with_fillers ? 33 : offsets[n] + 20)) @(posedge vif.clk);
+            egress.ready_percent = 0;
+          end
+        join
+        while (order.c0 < 0) @(posedge vif.clk);
+        resume = order.c0 + (with_fillers ? 40 : 180);
+        while (vif.cycle < resume) @(posedge vif.clk);
+        egress.ready_percent = 100;
+        if ((with_fillers && ahead[0].c0 > session_write + PassDrainOffset) || clear_write + KillDelay > order.c0 ||
+            global_write + KillDelay <= order.c0)
+          ptg_log::error($sformatf("%s: timing not reached, session kill in %0d, clear in %0d, global kill in %0d, first order c0 %0d, order c0 %0d",
+                                   label, session_write, clear_write, global_write, ahead[0].c0, order.c0));
+        wait_passes(session_write, PassLimitBase, done);
+
+        // the order leaves, and a cancel of it only after it has left
+        order_left = departure_of(order.c0);
+        at = seen_index_of(session, clordid_of(order), first_seen);
+        if (order_left < 0) ptg_log::error($sformatf("%s: the order of the session did not leave the egress", label));
+        if (monitor.seen.size() - first_seen > (at >= 0 ? 1 : 0))
+          ptg_log::error($sformatf("%s: %0d cancels, the session held only the one order", label,
+                                   monitor.seen.size() - first_seen));
+        if (at >= 0) begin
+          longint built = build_cycle(at);
+          cancel_model.cancels_generated++;
+          if (monitor.seen[at].first() <= order_left)
+            ptg_log::error($sformatf("%s: the cancel of the order left in cycle %0d, ahead of the order's last beat in %0d",
+                                     label, monitor.seen[at].first(), order_left));
+          if (built <= order_left || built < global_write + PassStartDelay)
+            ptg_log::error($sformatf("%s: the cancel was built in cycle %0d, before the global kill counted (order left in %0d, global kill written in %0d)",
+                                     label, built, order_left, global_write));
+          $display("%s: order left in cycle %0d, its cancel built in %0d and left in %0d", label,
+                   order_left, built, monitor.seen[at].first());
+        end else begin
+          $display("%s: order left in cycle %0d, the session pass built no cancel", label, order_left);
+        end
+        $display("%s: session kill written in %0d, cleared in %0d, global kill in %0d, order c0 %0d, egress stalled until %0d",
+                 label, session_write, clear_write, global_write, order.c0, resume);
+        check_pass_registers(1'b1);
+        exchange_settle();
+        kill_write(KILL_GLOBAL, 0, 1'b0, done);
+        settle_book();
+      end
+      finish_cancel_test();
+    endtask
+
+    // parity errors injected by the host in the cancel image, the cancel template and the session
+    // entry that a build reads
+    task test_cancel_build_parity();
+      int session = 57;
+      int tables[3] = '{TableCancelImage, TableOrderTemplate, TableSessionConfig};
+      int indexes[3] = '{FullLayout, FullCancelTemplate, session};
+      configure_cancel();
+      foreach (tables[n]) begin
+        int table_id = tables[n];
+        int index = indexes[n];
+        bit [31:0] words[$];
+        version_t good = model.tables.host_entry(table_id, index, LongintMax, 1'b1);
+        ptg_cancel planned[$];
+        int first_seen;
+        interval_stats_t stats;
+        longint done;
+        string label = $sformatf("session %0d pass with a bad entry %0d of table %0d", session, index, table_id);
+        for (int w = 0; w < ptg_tables::words(table_id); w++) words.push_back(good.image[32*w+:32]);
+        fill_book('{session}, account_pool, 24);
+        fill_book('{58}, account_pool, 8);
+        settle_book();
+        exchange_settle();
+        reg_write(RegParityLog, 32'h0);
+        reg_write(RegParityInject, {23'b0, 1'b1, 3'b0, 5'(table_id)});
+        table_write(table_id, index, words);
+        commit_and_settle();
+        quiet_pass(KILL_SESSION, session, MAX_MSG_BEATS - 1, label, planned, first_seen, stats);
+        reg_check(RegParityLog, model.parity_log(), {label, ": PARITY_LOG"});
+        reg_check(RegParityCount, model.parity_count, {label, ": PARITY_COUNT"});
+        $display("%s: %0d cancels built from the stored data, PARITY_COUNT %0d", label, planned.size(),
+                 model.parity_count);
+        check_pass_registers(1'b1);
+
+        // both banks good before the exchange answers, since a report reads its session entry
+        table_write(table_id, index, words);
+        commit_and_settle();
+        table_write(table_id, index, words);
+        exchange_settle();
+        kill_write(KILL_SESSION, session, 1'b0, done);
+        settle_book();
+      end
+      finish_cancel_test();
+    endtask
+
+    // a COMMIT during a pass switches the cancel image between two builds
+    task test_cancel_commit();
+      int session = 57;
+      byte unsigned image[64];
+      ptg_cancel planned[$];
+      int first_seen;
+      longint accept;
+      longint commit_accept;
+      longint done;
+      int built_before = 0;
+      int built_after = 0;
+      int either = 0;
+      string label = "session pass with a COMMIT that changes the cancel image";
+      configure_cancel();
+      fill_book('{session}, account_pool, 90);
+      fill_book('{56, 58}, account_pool, 30);
+      settle_book();
+      exchange_settle();
+
+      // the shadow bank gets other bytes after the last field of the template
+      begin
+        version_t v = model.tables.host_entry(TableCancelImage, FullLayout, LongintMax, 1'b1);
+        for (int i = 0; i < 64; i++) image[i] = v.image[8*i+:8];
+        for (int i = FullLocateOffset + 1; i < 64; i++) image[i] = 8'(rng.next());
+        table_write(TableCancelImage, FullLayout, image_words(image, FullImageLength, FullCancelTemplate));
+      end
+      start_load(session, -1);
+      first_seen = monitor.seen.size();
+      exchange.holding = 1'b1;
+      mass_kill(KILL_SESSION, session, 1'b1, accept);
+      wait_book(accept);
+      cancel_model.plan_pass(KILL_SESSION, session, accept + PassStartDelay, 1'b0, planned);
+      wait_first_cancel(first_seen + 29, PassLimitBase);
+      commit(commit_accept);
+      wait_passes(accept, PassLimitBase + CancelSpacing * 4 * planned.size(), done);
+      stop_load();
+
+      // each cancel from the bank active in its build cycle, either bank next to the flip
+      for (int i = 0; i < planned.size() && first_seen + i < monitor.seen.size(); i++) begin
+        longint built = build_cycle(first_seen + i);
+        longint flip = commit_accept + BankSwitchDelay;
+        ptg_cancel c = cancel_model.build(planned[i].slot, built);
+        string text = cancel_differs(c, first_seen + i, accept);
+        if (built < 0) text = {text, " no audit record"};
+        if (text != "" && built >= flip - BankEdge && built <= flip + BankEdge) begin
+          ptg_cancel other = cancel_model.build(planned[i].slot, built < flip ? flip : flip - 1);
+          if (cancel_differs(other, first_seen + i, accept) == "") begin
+            text = "";
+            either++;
+          end
+        end
+        if (text != "")
+          ptg_log::error($sformatf("%s: %s built in cycle %0d (bank flips for cycle %0d) differs:%s", label,
+                                   c.describe(), built, flip, text));
+        if (built < flip) built_before++;
+        else built_after++;
+      end
+      if (monitor.seen.size() - first_seen != planned.size())
+        ptg_log::error($sformatf("%s: %0d cancels on the egress, the model builds %0d", label,
+                                 monitor.seen.size() - first_seen, planned.size()));
+      if (built_before == 0 || built_after == 0)
+        ptg_log::error($sformatf("%s: %0d cancels built before the flip and %0d after, the COMMIT missed the pass",
+                                 label, built_before, built_after));
+      $display("%s: COMMIT written in cycle %0d, %0d cancels built before the flip, %0d after, %0d within %0d cycles of it matched the other bank",
+               label, commit_accept, built_before, built_after, either, BankEdge);
+      check_pass_start(accept, first_seen, label);
+      check_pass_registers(1'b1);
+      exchange_settle();
+      kill_write(KILL_SESSION, session, 1'b0, done);
+      settle_book();
+      finish_cancel_test();
+    endtask
+
+    // a cancel image of 57 bytes or more takes every message boundary during the pass
+    task test_cancel_long_image();
+      int session = 57;
+      byte unsigned image[64];
+      ptg_cancel planned[$];
+      int first_seen;
+      interval_stats_t stats;
+      longint done;
+      longint first_out;
+      longint last_out;
+      int during = 0;
+      int after = 0;
+      string label = $sformatf("session pass with a cancel image of %0d bytes beside released orders",
+                               LongImageLength);
+      configure_cancel();
+      begin
+        version_t v = model.tables.host_entry(TableCancelImage, FullLayout, LongintMax, 1'b1);
+        for (int i = 0; i < 64; i++) image[i] = v.image[8*i+:8];
+        config_write(TableCancelImage, FullLayout, image_words(image, LongImageLength, FullCancelTemplate));
+        settle_both_banks(1);
+      end
+      fill_book('{session}, account_pool, 60);
+      fill_book('{56, 58}, account_pool, 20);
+      settle_book();
+      exchange_settle();
+      start_load(session, -1);
+      quiet_pass(KILL_SESSION, session, 0, label, planned, first_seen, stats);
+      void'(check_spacing(first_seen, planned.size(), 0, label, 1'b1));
+      repeat (300) @(posedge vif.clk);
+      stop_load();
+      if (monitor.seen.size() > first_seen) begin
+        first_out = monitor.seen[first_seen].first();
+        last_out = monitor.seen[monitor.seen.size()-1].last();
+        foreach (sb.departed[i])
+          if (sb.departed[i].last_departure >= first_out && sb.departed[i].first_departure <= last_out)
+            during++;
+          else if (sb.departed[i].first_departure > last_out)
+            after++;
+        if (during != 0)
+          ptg_log::error($sformatf("%s: %0d released messages left between the first cancel in cycle %0d and the end of the last in %0d",
+                                   label, during, first_out, last_out));
+        if (after == 0) ptg_log::error($sformatf("%s: no released message left after the pass", label));
+        $display("%s: cancels from cycle %0d to %0d, %0d released messages between, %0d after", label,
+                 first_out, last_out, during, after);
+      end
+      check_pass_registers(1'b1);
+      exchange_settle();
+      kill_write(KILL_SESSION, session, 1'b0, done);
+      settle_book();
+      finish_cancel_test();
+    endtask
+
+    // layout 2: one-byte type, big-endian keys, a cancel without quantity or instrument
+    function template_t upper_template(int kind);
+      template_t t = '0;
+      t.valid = 1'b1;
+      t.kind = 3'(kind);
+      t.layout = 2'(UpperLayout);
+      t.type_offset = 6'd0;
+      t.type_width_m1 = 2'd0;
+      t.type_value = kind == ORDER_NEW ? 32'h6e : 32'h63;
+      t.side_buy = 8'h31;
+      t.side_sell = 8'h32;
+      t.side_short = 8'h35;
+      t.price_scale = 32'd10;
+      t.fields[FIELD_CLORDID] = field_at(6'd1, 3'd5, 1'b1);
+      t.fields[FIELD_ACCOUNT] = field_at(6'd7, 3'd1, 1'b1);
+      t.fields[FIELD_SIDE] = field_at(6'd12, 3'd0, 1'b0);
+      t.fields[FIELD_LENGTH] = field_at(6'd25, 3'd0, 1'b0);
+      if (kind == ORDER_NEW) begin
+        t.fields[FIELD_INSTRUMENT] = field_at(6'd9, 3'd2, 1'b0);
+        t.fields[FIELD_QUANTITY] = field_at(6'd13, 3'd3, 1'b1);
+        t.fields[FIELD_PRICE] = field_at(6'd17, 3'd7, 1'b1);
+        t.fields[FIELD_LOCATE] = field_at(6'd26, 3'd0, 1'b0);
+        t.min_length = 8'd32;
+        t.max_length = 8'd64;
+      end else begin
+        t.fields[FIELD_PRICE] = field_at(6'd17, 3'd4, 1'b1);
+        t.min_length = 8'd26;
+        t.max_length = 8'(UpperImageLength);
+      end
+      return t;
+    endfunction
+
+    task setup_upper_layout();
+      byte unsigned image[64];
+      write_template(TableOrderTemplate, UpperNewTemplate, upper_template(ORDER_NEW));
+      write_template(TableOrderTemplate, UpperCancelTemplate, upper_template(ORDER_CANCEL));
+      foreach (image[i]) image[i] = 8'(rng.next());
+      image[0] = 8'h63;
+      config_write(TableCancelImage, UpperLayout, image_words(image, UpperImageLength, UpperCancelTemplate));
+      for (int s = 60; s < 64; s++) write_session(s, 1'b1, UpperLayout);
+      settle_both_banks(7);
+    endtask
+
+    // passes over sessions of layouts 2 and 3
+    task test_cancel_upper_layouts();
+      int sessions[$] = '{60, 61, 62, 56, 57, 0, 1};
+      int shared_account;
+      configure_cancel();
+      setup_upper_layout();
+      shared_account = account_pool[6];
+      foreach (sessions[i]) fill_book('{sessions[i]}, account_pool, 20);
+      fill_book('{60, 63, 57, 59}, '{shared_account}, 24);
+      settle_book();
+      exchange_settle();
+      upper_pass(KILL_SESSION, 60, "session 60 pass, layout 2");
+      upper_pass(KILL_SESSION, 57, "session 57 pass, layout 3");
+      upper_pass(KILL_ACCOUNT, shared_account, "account pass over layouts 2 and 3");
+      upper_pass(KILL_GLOBAL, 0, "global pass over layouts 0 to 3");
+      $display("layout 2 has no report templates, so its orders stay live after their cancels");
+      finish_cancel_test();
+    endtask
+
+    task upper_pass(input int scope, input int id, input string label);
+      ptg_cancel planned[$];
+      int first_seen;
+      int parsed_before = exchange.parsed[ORDER_CANCEL];
+      int unparsed_before = exchange.unparsed;
+      int per_layout[4] = '{0, 0, 0, 0};
+      interval_stats_t stats;
+      longint done;
+      quiet_pass(scope, id, MAX_MSG_BEATS - 1, label, planned, first_seen, stats);
+      check_pass_registers(1'b1);
+      if (exchange.parsed[ORDER_CANCEL] - parsed_before != planned.size() ||
+          exchange.unparsed != unparsed_before)
+        ptg_log::error($sformatf("%s: exchange parsed %0d cancels (%0d unparsed) of %0d generated", label,
+                                 exchange.parsed[ORDER_CANCEL] - parsed_before,
+                                 exchange.unparsed - unparsed_before, planned.size()));
+      foreach (planned[i]) per_layout[planned[i].layout]++;
+      $display("%s: cancels per layout %0d, %0d, %0d, %0d", label, per_layout[0], per_layout[1],
+               per_layout[2], per_layout[3]);
+      exchange_settle();
+      kill_write(scope, id, 1'b0, done);
+      settle_book();
+    endtask
+
+    static function string scope_text(int scope, int id);
+      string name = "account";
+      if (scope == KILL_GLOBAL) return "global";
+      if (scope == KILL_SESSION) name = "session";
+      return $sformatf("%s %0d", name, id);
+    endfunction
+
+    // rounds of book churn and one or two kills with MASS_CANCEL under random load and backpressure
+    task test_cancel_random(input int rounds);
+      int all_accounts[$];
+      configure_cancel();
+      add_accounts(16);
+      all_accounts = account_pool;
+      foreach (extra_accounts[i]) all_accounts.push_back(extra_accounts[i]);
+      exchange.min_delay = 10;
+      for (int round = 0; round < rounds; round++) begin
+        int scope;
+        int id;
+        int second_scope = -1;
+        int second_id = 0;
+        int slot;
+        int count;
+        int pick;
+        bit with_load = rng.chance(50);
+        bit clear_pass = rng.chance(10);
+        bit ready = 1'b1;
+        ptg_cancel planned[$];
+        int first_seen;
+        longint accept;
+        longint second_accept = -1;
+        longint done;
+        string label;
+
+        // book churn with the exchange filling and cancelling
+        exchange.unsolicited_interval = 40;
+        count = rng.range(60, 160);
+        for (int i = 0; i < count; i++)
+          send(book_order(rng.below(NUM_SESSIONS), all_accounts[rng.below(all_accounts.size())],
+                          instrument_pool[rng.below(4)]), 8);
+        settle_book();
+        repeat (rng.range(100, 600)) @(posedge vif.clk);
+        exchange.unsolicited_interval = 0;
+        exchange_settle();
+        settle_book();
+
+        // scopes with live orders, now and then one without
+        slot = live_slot();
+        pick = rng.below(100);
+        scope = pick < 15 ? KILL_GLOBAL : pick < 60 ? KILL_SESSION : KILL_ACCOUNT;
+        id = 0;
+        if (scope == KILL_SESSION) id = slot >= 0 && rng.chance(95) ? model.book.store[slot].session : rng.below(NUM_SESSIONS);
+        if (scope == KILL_ACCOUNT)
+          id = slot >= 0 && rng.chance(95) ? model.book.store[slot].account : all_accounts[rng.below(all_accounts.size())];
+        // a clearing write leaves the pass to other kills, which must not change during it
+        if (scope != KILL_GLOBAL && !clear_pass && rng.chance(40)) begin
+          int other = live_slot();
+          second_scope = scope == KILL_SESSION ? KILL_ACCOUNT : KILL_SESSION;
+          if (other >= 0)
+            second_id = second_scope == KILL_SESSION ? model.book.store[other].session : model.book.store[other].account;
+        end
+        label = $sformatf("round %0d: %s", round, scope_text(scope, id));
+        if (second_scope >= 0) label = {label, ", then ", scope_text(second_scope, second_id)};
+        if (with_load) label = {label, ", load"};
+        if (clear_pass) label = {label, ", the first write clears"};
+
+        if (rng.chance(40)) begin
+          egress.ready_percent = rng.range(60, 95);
+          ready = 1'b0;
+        end
+        if (rng.chance(40)) begin
+          audits.ready_percent = rng.range(70, 95);
+          ready = 1'b0;
+        end
+        if (with_load)
+          start_load(scope == KILL_SESSION ? id : second_scope == KILL_SESSION ? second_id : -1,
+                     scope == KILL_ACCOUNT ? id : second_scope == KILL_ACCOUNT ? second_id : -1);
+
+        first_seen = monitor.seen.size();
+        exchange.holding = 1'b1;
+        mass_kill(scope, id, !clear_pass, accept);
+        if (second_scope >= 0) mass_kill(second_scope, second_id, 1'b1, second_accept);
+        wait_book(second_scope >= 0 ? second_accept : accept);
+        cancel_model.plan_pass(scope, id, vif.cycle, 1'b0, planned);
+        if (second_scope >= 0) cancel_model.plan_pass(second_scope, second_id, vif.cycle, 1'b0, planned);
+        wait_passes(accept, PassLimitBase + CancelSpacing * 8 * planned.size(), done);
+        compare_pass(planned, first_seen, accept, label);
+        check_once(first_seen, label);
+        check_pass_start(accept, first_seen, label);
+        if (ready && !with_load && scope != KILL_GLOBAL && second_scope < 0)
+          print_spacing(check_spacing(first_seen, planned.size(), 0, label), label);
+        if (with_load) stop_load();
+        egress.ready_percent = 100;
+        audits.ready_percent = 100;
+        $display("%s: %0d cancels", label, planned.size());
+        check_pass_registers(1'b1);
+        exchange_settle();
+        kill_write(scope, id, 1'b0, done);
+        if (second_scope >= 0) kill_write(second_scope, second_id, 1'b0, done);
+        settle_book();
+      end
+      finish_cancel_test();
+    endtask
+
     virtual task run_state(input string name, output bit found);
       found = 1'b1;
       case (name)
@@ -1506,6 +2505,15 @@ package ptg_cancel_test_pkg;
         "cancel_requests": test_cancel_requests();
         "cancel_egress": test_cancel_egress();
         "cancel_features_off": test_cancel_features_off();
+        "cancel_store_parity": test_cancel_walker_parity(1'b0);
+        "cancel_marks_parity": test_cancel_walker_parity(1'b1);
+        "cancel_kill_stream": test_cancel_kill_stream();
+        "cancel_release_race": test_cancel_release_race();
+        "cancel_build_parity": test_cancel_build_parity();
+        "cancel_commit": test_cancel_commit();
+        "cancel_long_image": test_cancel_long_image();
+        "cancel_upper_layouts": test_cancel_upper_layouts();
+        "cancel_random": test_cancel_random(6);
         default: super.run_state(name, found);
       endcase
     endtask

@@ -331,18 +331,34 @@ module tb_ptg_gate
     end
   end
 
-  // a scope-list link with inverted parity, for the mass-cancel tests; the path exists only in
-  // the build with behavioural RAMs
+  // a scope-list link, an order-store entry or a word of the walker's record of cancelled slots
+  // with inverted parity, for the mass-cancel tests; the paths exist only in the build with
+  // behavioural RAMs
 `ifndef PTG_ASAP7_MACROS
   always @(posedge clk)
-    if (cancel_monitor != null && cancel_monitor.flip_slot >= 0) begin
-      if (cancel_monitor.flip_word == 0)
-        u_dut.u_scope_lists.u_session_next.u_ram.g_flop.mem[cancel_monitor.flip_slot][LINK_WIDTH] ^= 1'b1;
-      else
+    if (cancel_monitor != null && cancel_monitor.flip_slot >= 0 &&
+        cancel_monitor.flip_word != ptg_cancel_test_pkg::FlipCancelMarks) begin
+      case (cancel_monitor.flip_word)
+        0: u_dut.u_scope_lists.u_session_next.u_ram.g_flop.mem[cancel_monitor.flip_slot][LINK_WIDTH] ^= 1'b1;
+        ptg_cancel_test_pkg::FlipOrderStore:
+        u_dut.u_book.u_store.u_ram.g_flop.mem[cancel_monitor.flip_slot][ORDER_ENTRY_WIDTH] ^= 1'b1;
+        default:
         u_dut.u_scope_lists.u_account_next.u_ram.g_flop.mem[cancel_monitor.flip_slot][LINK_WIDTH] ^= 1'b1;
+      endcase
       cancel_monitor.flip_slot = -1;
       cancel_monitor.flips_done++;
     end
+
+  if (MASS_CANCEL_EN) begin : g_marks_flip
+    localparam int MarksParityBit = NUM_ORDERS < 64 ? NUM_ORDERS : 64;
+    always @(posedge clk)
+      if (cancel_monitor != null && cancel_monitor.flip_slot >= 0 &&
+          cancel_monitor.flip_word == ptg_cancel_test_pkg::FlipCancelMarks) begin
+        u_dut.g_mass_cancel.u_cancel_gen.u_marks.u_ram.g_flop.mem[cancel_monitor.flip_slot][MarksParityBit] ^= 1'b1;
+        cancel_monitor.flip_slot = -1;
+        cancel_monitor.flips_done++;
+      end
+  end
 `endif
 
   // open transfers, for placing a reset inside a message
