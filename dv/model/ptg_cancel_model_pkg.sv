@@ -247,7 +247,7 @@ package ptg_cancel_model_pkg;
         ptg_cancel c;
         if (!store_good(slots[i])) continue;
         if (!kill_set(slots[i], cycle)) continue;
-        if (!marks_good(slots[i])) continue;
+        if (!scan && !marks_good(slots[i])) continue;
         c = build(slots[i], cycle);
         c.pass = passes_planned;
         c.position = position++;
@@ -266,8 +266,9 @@ package ptg_cancel_model_pkg;
       return 1'b0;
     endfunction
 
-    // A bad word counts every slot in it as cancelled. The tests keep one live order of the pass
-    // in such a word, so one event stands for every read of it.
+    // A bad word counts every slot in it as cancelled when a walk records a cancel in it. A pass
+    // that starts as a scan reads no record. The tests keep one live order of the pass in such a
+    // word, so one event stands for every read of it.
     function bit marks_good(int slot);
       int word = slot / MarksWordSlots;
       if (!marks_bad.exists(word)) return 1'b1;

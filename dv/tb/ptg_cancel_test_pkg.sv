@@ -249,6 +249,8 @@ package ptg_cancel_test_pkg;
     int extra_accounts[$];
     longint later_accept;
     int late_cancels;
+    longint pass_ends[$];
+    bit watch_ends;
 
     function new(virtual ptg_tb_if vif, ptg_model model, ptg_scoreboard sb, bit [63:0] seed,
                  ptg_cancel_monitor monitor);
@@ -1707,7 +1709,7 @@ package ptg_cancel_test_pkg;
       settle_book();
     endtask
 
-    // a bad word during a walk, or during the scan of lists that a list error left untrusted
+    // a bad word during a walk, or during a pass that starts as a scan of untrusted lists
     task marks_phase(input int session, input bit scan);
       int lone;
       int word;
@@ -1715,7 +1717,7 @@ package ptg_cancel_test_pkg;
       int first_seen;
       longint accept;
       longint done;
-      string label = scan ? "session pass by scan of untrusted lists with a bad word of the record" :
+      string label = scan ? "session pass by scan of untrusted lists, which reads no record, with a bad word" :
           "session pass with a bad word of the record of cancelled slots";
       reg_write(RegParityLog, 32'h0);
       lone = lone_slot(session, scan, scan ? 20 : 30, -1);
@@ -1888,6 +1890,13 @@ package ptg_cancel_test_pkg;
         wait_first_cancel(first_seen, PassLimitBase);
       end
 
+      pass_ends.delete();
+      if (!behind_global) begin
+        watch_ends = 1'b1;
+        fork
+          watch_pass_ends();
+        join_none
+      end
       start = vif.cycle + 10;
       for (int i = 0; i < writes; i++) begin
         ptg_host_request request = new();
@@ -1905,6 +1914,8 @@ package ptg_cancel_test_pkg;
         request.start_cycle = start;
         host.writes.push_back(request);
         requests.push_back(request);
+        // one write at a time, so that the PASS_DONE clears of the watcher fit in between
+        if (!behind_global) while (!request.done) @(posedge vif.clk);
       end
       while (!requests[requests.size()-1].done) @(posedge vif.clk);
 
@@ -1951,20 +1962,63 @@ package ptg_cancel_test_pkg;
         $display("%s: passes after the first global one:%0d, %0d cancels in all", label, order.size(), planned.size());
       end else begin
         wait_passes(requests[0].accept, PassLimitBase + 600 * mass_writes, done);
+        repeat (40) @(posedge vif.clk);
+        watch_ends = 1'b0;
         check_stream_passes(queued, first_seen, label);
       end
-      check_pass_registers(1'b1);
+      check_pass_registers(behind_global);
     endtask
 
-    // Passes found in the cancels by their scope's list. The walker's choice is checked against
-    // the model's release cycles in a window, because a pass end is seen only through its cancels.
+    // A pass ends in the cycle before PASS_DONE is set. With only PASS_DONE enabled, irq rises then,
+    // and the watcher clears the bit for the next pass.
+    task watch_pass_ends();
+      while (watch_ends) begin
+        @(posedge vif.clk);
+        if (vif.irq === 1'b1) begin
+          pass_ends.push_back(vif.cycle - 1);
+          reg_write(RegIrqStatus, 32'h1 << IrqPassDone);
+          while (vif.irq === 1'b1) @(posedge vif.clk);
+        end
+      end
+    endtask
+
+    // The passes that the release and choice rules give, with the pass ends seen on irq moved by
+    // shift cycles.
+    static function void predict_passes(pass_request_t queued[$], longint ends[$], int shift,
+                                        output int scopes[$], output int ids[$]);
+      bit served[int];
+      longint free_from = LongintMin / 2;
+      scopes.delete();
+      ids.delete();
+      for (int j = 0; j <= ends.size(); j++) begin
+        longint s = LongintMax;
+        longint taken;
+        int best = -1;
+        foreach (queued[q])
+          if (queued[q].mass && !served.exists(q) && queued[q].released + 2 < s) s = queued[q].released + 2;
+        if (s == LongintMax) break;
+        if (s < free_from) s = free_from;
+        foreach (queued[q])
+          if (queued[q].mass && !served.exists(q) && queued[q].released <= s - 2 &&
+              (best < 0 || ptg_cancel_model::service_rank(queued[q].scope, queued[q].id) <
+                           ptg_cancel_model::service_rank(queued[best].scope, queued[best].id)))
+            best = q;
+        taken = s + (queued[best].scope == KILL_ACCOUNT ? 3 : 1);
+        foreach (queued[q])
+          if (queued[q].mass && queued[q].scope == queued[best].scope && queued[q].id == queued[best].id &&
+              queued[q].released <= taken)
+            served[q] = 1'b1;
+        scopes.push_back(queued[best].scope);
+        ids.push_back(queued[best].id);
+        if (j < ends.size()) free_from = ends[j] + 1 + shift;
+      end
+    endfunction
+
+    // passes found in the cancels by their scope's list, against the model's choice at each end
     function void check_stream_passes(pass_request_t queued[$], int first_seen, string label);
       int pass_scope[$];
       int pass_id[$];
       int pass_first[$];
-      int pass_last[$];
-      longint low[$];
-      longint high[$];
       int i = first_seen;
       string text = "";
       while (i < monitor.seen.size()) begin
@@ -1992,54 +2046,35 @@ package ptg_cancel_test_pkg;
           pass_scope.push_back(queued[found].scope);
           pass_id.push_back(queued[found].id);
           pass_first.push_back(i);
-          pass_last.push_back(i + planned.size() - 1);
           i += planned.size();
         end
       end
 
-      // choice windows from the builds of the previous pass and of this one
-      foreach (pass_first[j]) begin
-        low.push_back(j == 0 ? LongintMin / 2 : build_cycle(pass_last[j-1]) - 48);
-        high.push_back(build_cycle(pass_first[j]) - 7);
-        text = {text, $sformatf(" %s %0d,", pass_scope[j] == KILL_SESSION ? "session" : "account", pass_id[j])};
-      end
-      $display("%s: %0d passes:%s", label, pass_first.size(), text);
-
-      foreach (queued[q]) begin
-        int rank = ptg_cancel_model::service_rank(queued[q].scope, queued[q].id);
-        int served = -1;
-        if (!queued[q].mass) continue;
-        foreach (pass_first[j])
-          if (served < 0 && pass_scope[j] == queued[q].scope && pass_id[j] == queued[q].id &&
-              high[j] + 3 >= queued[q].released)
-            served = j;
-        if (served < 0) begin
-          ptg_log::error($sformatf("%s: request of scope %0d id %0d written in %0d, released in %0d, has no pass",
-                                   label, queued[q].scope, queued[q].id, queued[q].write, queued[q].released));
-          continue;
-        end
-        // a pass of lower rank chosen while this request waited
-        foreach (pass_first[j])
-          if (j < served && queued[q].released <= low[j] - 2 &&
-              ptg_cancel_model::service_rank(pass_scope[j], pass_id[j]) > rank)
-            ptg_log::error($sformatf("%s: pass %0d (scope %0d id %0d) chosen after cycle %0d while the request of scope %0d id %0d released in %0d waited",
-                                     label, j, pass_scope[j], pass_id[j], low[j], queued[q].scope,
-                                     queued[q].id, queued[q].released));
-      end
-
-      // a second pass of a scope needs a request released after the first was taken
       foreach (pass_first[j])
-        for (int k = 0; k < j; k++)
-          if (pass_scope[k] == pass_scope[j] && pass_id[k] == pass_id[j]) begin
-            bit reason = 1'b0;
-            foreach (queued[q])
-              if (queued[q].mass && queued[q].scope == pass_scope[j] && queued[q].id == pass_id[j] &&
-                  queued[q].released > low[k] && queued[q].released <= high[j] + 3)
-                reason = 1'b1;
-            if (!reason)
-              ptg_log::error($sformatf("%s: pass %0d repeats pass %0d of scope %0d id %0d without a request released in between",
-                                       label, j, k, pass_scope[j], pass_id[j]));
-          end
+        text = {text, $sformatf(" %s,", scope_text(pass_scope[j], pass_id[j]))};
+      $display("%s: %0d passes, %0d pass ends seen:%s", label, pass_first.size(), pass_ends.size(), text);
+
+      // the model's passes from the release cycles and the seen pass ends, with one cycle of slack
+      // in where irq shows an end
+      begin
+        int matched = 0;
+        string expected = "";
+        for (int shift = -1; shift <= 1 && matched == 0; shift++) begin
+          int scopes[$];
+          int ids[$];
+          bit same;
+          predict_passes(queued, pass_ends, shift, scopes, ids);
+          same = scopes.size() == pass_scope.size();
+          foreach (scopes[j]) if (same) same = scopes[j] == pass_scope[j] && ids[j] == pass_id[j];
+          if (same) matched = 1;
+          if (shift == 0) foreach (scopes[j]) expected = {expected, $sformatf(" %s,", scope_text(scopes[j], ids[j]))};
+        end
+        if (matched == 0)
+          ptg_log::error($sformatf("%s: the passes differ from the model's:%s", label, expected));
+        if (pass_ends.size() != pass_first.size())
+          ptg_log::error($sformatf("%s: %0d passes with cancels, %0d pass ends seen", label, pass_first.size(),
+                                   pass_ends.size()));
+      end
     endfunction
 
     // review case T3: a session kill with mass cancel is cleared and the global kill set without it
