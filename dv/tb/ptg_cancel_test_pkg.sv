@@ -2083,6 +2083,7 @@ package ptg_cancel_test_pkg;
       int session = 5;
       int fillers[4] = '{2, 4, 6, 8};
       int offsets[4] = '{33, 27, 10, 12};
+      bit ahead_orders[4] = '{1'b1, 1'b1, 1'b0, 1'b0};
       int latency;
       int account;
       configure_cancel();
@@ -2107,7 +2108,7 @@ package ptg_cancel_test_pkg;
         // From w + 3, released orders ahead of the order of the session share the stalled egress
         // with it. Without them, the egress stalls before the order arrives and the pass needs
         // no drain.
-        with_fillers = offsets[n] >= 3 + FirstBeatSpacing;
+        with_fillers = ahead_orders[n];
         exchange.holding = 1'b1;
         for (int k = 0; with_fillers && 3 + FirstBeatSpacing * (k + 1) <= offsets[n]; k++) begin
           ptg_stimulus s = book_order(k == 0 ? 10 : fillers[(k - 1) % 4], account_pool[k % 2], instrument_pool[k % 4]);
@@ -2485,6 +2486,15 @@ package ptg_cancel_test_pkg;
           second_scope = scope == KILL_SESSION ? KILL_ACCOUNT : KILL_SESSION;
           if (other >= 0)
             second_id = second_scope == KILL_SESSION ? model.book.store[other].session : model.book.store[other].account;
+        end
+        // The session is written first. Its rank is the better one, so the order of the two passes
+        // does not depend on how close together the two requests are released.
+        if (scope == KILL_ACCOUNT && second_scope == KILL_SESSION) begin
+          second_scope = KILL_ACCOUNT;
+          scope = KILL_SESSION;
+          pick = id;
+          id = second_id;
+          second_id = pick;
         end
         label = $sformatf("round %0d: %s", round, scope_text(scope, id));
         if (second_scope >= 0) label = {label, ", then ", scope_text(second_scope, second_id)};
