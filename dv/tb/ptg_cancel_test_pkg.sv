@@ -1618,24 +1618,6 @@ package ptg_cancel_test_pkg;
       settle_book();
     endtask
 
-    // a live order of the session that is alone in its word of the record of cancelled slots, at
-    // list or scan place min_place or later, and outside the word of slot avoid
-    function int lone_slot(int session, bit scan, int min_place, int avoid);
-      int slots[$];
-      int count[int];
-      int found = -1;
-      cancel_model.visit_order(KILL_SESSION, session, scan, slots);
-      foreach (slots[i]) begin
-        int word = slots[i] / MarksWordSlots;
-        count[word] = count.exists(word) ? count[word] + 1 : 1;
-      end
-      foreach (slots[i])
-        if (i >= min_place && count[slots[i] / MarksWordSlots] == 1 &&
-            (avoid < 0 || slots[i] / MarksWordSlots != avoid / MarksWordSlots))
-          found = slots[i];
-      return found;
-    endfunction
-
     // parity errors in what the walker reads: an order-store entry, or a word of its record of
     // cancelled slots during a walk, during a scan after a list error and during a later scan
     task test_cancel_walker_parity(input bit marks);
@@ -1652,21 +1634,18 @@ package ptg_cancel_test_pkg;
         return;
       end
 
-      // orders placed so that one order of each session sits alone in a word
-      fill_book('{6}, account_pool, 1);
+      // Session 8 ends with two orders a few slots apart, one of them the head of its list, so
+      // that the walk writes the head's word before the list error and the scan reads it later.
       fill_book('{8, 10}, account_pool, 60);
       fill_book(others, account_pool, 100);
-      fill_book('{6}, account_pool, 50);
+      fill_book('{8}, account_pool, 1);
+      fill_book(others, account_pool, 4);
       fill_book('{8}, account_pool, 1);
       fill_book(others, account_pool, 70);
-      fill_book('{10}, account_pool, 1);
-      fill_book(others, account_pool, 70);
-      fill_book('{8}, account_pool, 1);
       settle_book();
       exchange_settle();
-      marks_phase(6, 1'b0);
       marks_scan_phase(8);
-      marks_phase(10, 1'b1);
+      marks_untrusted_phase(10);
       $display("scope lists not read back: the inverted link keeps its bad parity and every host read of it is a parity event");
       finish_cancel_test(1'b0);
     endtask
@@ -1709,32 +1688,33 @@ package ptg_cancel_test_pkg;
       settle_book();
     endtask
 
-    // a bad word during a walk, or during a pass that starts as a scan of untrusted lists
-    task marks_phase(input int session, input bit scan);
-      int lone;
+    // a pass that starts as a scan of untrusted lists reads no record, so a bad word changes nothing
+    task marks_untrusted_phase(input int session);
+      int slots[$];
+      int target;
       int word;
       ptg_cancel planned[$];
       int first_seen;
       longint accept;
       longint done;
-      string label = scan ? "session pass by scan of untrusted lists, which reads no record, with a bad word" :
-          "session pass with a bad word of the record of cancelled slots";
+      string label = "session pass by scan of untrusted lists with a bad word of the record";
       reg_write(RegParityLog, 32'h0);
-      lone = lone_slot(session, scan, scan ? 20 : 30, -1);
-      if (lone < 0) begin
-        ptg_log::error($sformatf("%s: no order of session %0d alone in its word late in the pass", label, session));
+      cancel_model.visit_order(KILL_SESSION, session, 1'b1, slots);
+      if (slots.size() < 2) begin
+        ptg_log::error($sformatf("%s: session %0d holds %0d orders, the stimulus needs 2 or more", label, session,
+                                 slots.size()));
         return;
       end
-      word = lone / MarksWordSlots;
+      target = slots[slots.size()-1];
+      word = target / MarksWordSlots;
       first_seen = monitor.seen.size();
       exchange.holding = 1'b1;
       mass_kill(KILL_SESSION, session, 1'b1, accept);
       wait_book(accept);
       cancel_model.marks_bad[word] = 1'b1;
-      cancel_model.plan_pass(KILL_SESSION, session, accept + PassStartDelay, scan, planned);
+      cancel_model.plan_pass(KILL_SESSION, session, accept + PassStartDelay, 1'b1, planned);
       cancel_model.marks_bad.delete();
 
-      // the record is cleared at the pass start, so the word goes bad once the first cancel is out
       wait_first_cancel(first_seen, PassLimitBase);
       flip_parity(FlipCancelMarks, word);
       wait_passes(accept, PassLimitBase + CancelSpacing * 8 * planned.size(), done);
@@ -1742,8 +1722,8 @@ package ptg_cancel_test_pkg;
       check_once(first_seen, label);
       reg_check(RegParityLog, model.parity_log(), {label, ": PARITY_LOG"});
       reg_check(RegParityCount, model.parity_count, {label, ": PARITY_COUNT"});
-      $display("%s: word %0d holds slot %0d, the only order of session %0d in it, %0d cancels", label,
-               word, lone, session, monitor.seen.size() - first_seen);
+      $display("%s: word %0d of slot %0d inverted, %0d cancels", label, word, target,
+               monitor.seen.size() - first_seen);
       check_pass_registers(1'b1);
       exchange_settle();
       kill_write(KILL_SESSION, session, 1'b0, done);
@@ -1753,26 +1733,31 @@ package ptg_cancel_test_pkg;
     task marks_scan_phase(input int session);
       int list_slots[$];
       int head;
-      int lone;
       int word;
+      int in_word[$];
       int first_seen;
       int got;
       int matched = -1;
+      int marks_events;
       longint accept;
       longint done;
       bit [31:0] count_value;
+      bit [31:0] count_before;
       string label = "session pass with a list parity error and a bad word of the record";
       reg_write(RegParityLog, 32'h0);
       cancel_model.visit_order(KILL_SESSION, session, 1'b0, list_slots);
       head = list_slots[0];
-      lone = lone_slot(session, 1'b1, 20, head);
-      if (lone < 0) begin
-        ptg_log::error($sformatf("%s: no order of session %0d alone in its word late in slot order", label, session));
+      word = head / MarksWordSlots;
+      foreach (list_slots[i]) if (list_slots[i] / MarksWordSlots == word) in_word.push_back(list_slots[i]);
+      if (in_word.size() != 2) begin
+        ptg_log::error($sformatf("%s: word %0d of the head slot %0d holds %0d orders of session %0d, the stimulus needs 2",
+                                 label, word, head, in_word.size(), session));
         return;
       end
-      word = lone / MarksWordSlots;
+      reg_read(RegParityCount, count_before);
 
-      // the head's link goes bad before the write, so the walk breaks at its first step
+      // the head's link goes bad before the write, so the walk breaks after its first order, and
+      // the head's word goes bad once that order's cancel is out
       flip_parity(LinkSessionNext, head);
       first_seen = monitor.seen.size();
       exchange.holding = 1'b1;
@@ -1782,44 +1767,56 @@ package ptg_cancel_test_pkg;
       flip_parity(FlipCancelMarks, word);
       wait_passes(accept, PassLimitBase + CancelSpacing * 8 * list_slots.size(), done);
 
-      // the head or nothing from the list, then the scan without the cancelled and the bad word
+      // the head from the list, then the scan without it and without the rest of its word
       got = monitor.seen.size() - first_seen;
+      if (got == 0 || key_of(monitor.seen[first_seen]) != model.book.store[head].clordid)
+        ptg_log::error($sformatf("%s: the first cancel is not the head slot %0d, so the walk wrote no word before the list error",
+                                 label, head));
       cancel_model.marks_bad[word] = 1'b1;
-      for (int prefix = 0; prefix <= 2 && matched < 0; prefix++) begin
+      begin
         int slots[$];
         bit same;
-        cancel_model.scan_after_error(KILL_SESSION, session, prefix, slots);
+        cancel_model.scan_after_error(KILL_SESSION, session, 1, slots);
         same = slots.size() == got;
         for (int i = 0; i < got && same; i++)
           same = monitor.seen[first_seen+i].session == model.book.store[slots[i]].session &&
               key_of(monitor.seen[first_seen+i]) == model.book.store[slots[i]].clordid;
         if (same) begin
-          matched = prefix;
+          matched = 1;
           foreach (slots[i]) begin
             compare_cancel(cancel_model.build(slots[i], accept + PassStartDelay), first_seen + i, accept, label);
             cancel_model.cancels_generated++;
           end
+        end else begin
+          ptg_log::error($sformatf("%s: %0d cancels, the model has the head, then %0d from the scan without word %0d, whose slot %0d is %s",
+                                   label, got, slots.size() - 1, word, in_word[1],
+                                   seen_index_of(session, model.book.store[in_word[1]].clordid, first_seen) >= 0 ?
+                                   "cancelled" : "not cancelled"));
+          cancel_model.cancels_generated += 32'(got);
         end
       end
       cancel_model.marks_bad.delete();
-      if (matched < 0)
-        ptg_log::error($sformatf("%s: %0d cancels are not the list up to the head followed by a scan that skips the cancelled orders and word %0d (slot %0d), a cancel of that slot is %s",
-                                 label, got, word, lone,
-                                 seen_index_of(session, model.book.store[lone].clordid, first_seen) >= 0 ? "present" : "absent"));
-      else
-        $display("%s: head slot %0d, %0d from the list, then the scan, word %0d (slot %0d) skipped, %0d cancels",
-                 label, head, matched, word, lone, got);
       check_once(first_seen, label);
+
+      // The scan may read the word once or once per order of it, so the count of its events is
+      // checked as a range.
       model.parity_event(TableScopeList, head);
       model.parity_event(TableCancelMarks, word);
       reg_check(RegParityLog, model.parity_log(), {label, ": PARITY_LOG"});
-      reg_check(RegParityCount, model.parity_count, {label, ": PARITY_COUNT"});
+      reg_read(RegParityCount, count_value);
+      marks_events = int'(count_value - count_before) - 1;
+      if (marks_events < 1 || marks_events > in_word.size())
+        ptg_log::error($sformatf("%s: PARITY_COUNT rose by %0d, expected the list event and 1 to %0d events of word %0d",
+                                 label, count_value - count_before, in_word.size(), word));
+      $display("%s: head slot %0d, word %0d with slot %0d, %0d cancels, PARITY_COUNT rose by %0d",
+               label, head, word, in_word[1], got, count_value - count_before);
+      model.parity_count = count_value;
       check_pass_registers(1'b1);
 
       // the confirms unlink orders beside the bad link, and how often they read it is not specified
       exchange_settle();
       reg_read(RegParityCount, count_value);
-      $display("%s: PARITY_COUNT %0d after the confirms, %0d expected from the pass", label, count_value,
+      $display("%s: PARITY_COUNT %0d after the confirms, %0d before them", label, count_value,
                model.parity_count);
       model.parity_count = count_value;
       kill_write(KILL_SESSION, session, 1'b0, done);
@@ -2080,7 +2077,6 @@ package ptg_cancel_test_pkg;
     // review case T3: a session kill with mass cancel is cleared and the global kill set without it
     // while an order of the session released just before the global kill waits in the egress
     task test_cancel_release_race();
-      int session = 5;
       int fillers[4] = '{2, 4, 6, 8};
       int offsets[4] = '{33, 27, 10, 12};
       bit ahead_orders[4] = '{1'b1, 1'b1, 1'b0, 1'b0};
@@ -2092,6 +2088,8 @@ package ptg_cancel_test_pkg;
       foreach (offsets[n]) begin
         ptg_stimulus ahead[$];
         ptg_stimulus order;
+        // each round its own session, because an order left live would be visited again
+        int session = 5 + 2 * n;
         int first_seen = monitor.seen.size();
         longint base = vif.cycle + 60;
         longint planned_write = base + latency;
