@@ -2104,13 +2104,20 @@ package ptg_cancel_test_pkg;
         string label = $sformatf("T3 round %0d, order at w + %0d", n, offsets[n]);
 
         // From w + 3, released orders ahead of the order of the session share the stalled egress
-        // with it. Without them, the egress stalls before the order arrives and the pass needs
-        // no drain.
+        // with it. Otherwise one order from w + 4, which the pass does not wait for, is presented
+        // when the egress stalls, so that a due cancel could still take the boundary after it.
         with_fillers = ahead_orders[n];
         exchange.holding = 1'b1;
         for (int k = 0; with_fillers && 3 + FirstBeatSpacing * (k + 1) <= offsets[n]; k++) begin
           ptg_stimulus s = book_order(k == 0 ? 10 : fillers[(k - 1) % 4], account_pool[k % 2], instrument_pool[k % 4]);
           s.start_cycle = planned_write + 3 + FirstBeatSpacing * k;
+          s.expect_reason = REASON_NONE;
+          orders.queue.push_back(s);
+          ahead.push_back(s);
+        end
+        if (!with_fillers) begin
+          ptg_stimulus s = book_order(12, account_pool[0], instrument_pool[0]);
+          s.start_cycle = planned_write + PassDrainOffset + 1;
           s.expect_reason = REASON_NONE;
           orders.queue.push_back(s);
           ahead.push_back(s);
