@@ -1518,6 +1518,15 @@ package ptg_cancel_test_pkg;
       check_counters();
     endtask
 
+    // pass bits, then the exchange's answers, and the kill cleared
+    task close_pass(input int scope, input int id);
+      longint done;
+      check_pass_registers(1'b1);
+      exchange_settle();
+      kill_write(scope, id, 1'b0, done);
+      settle_book();
+    endtask
+
     task flip_parity(input int what, input int index);
       monitor.flip_word = what;
       monitor.flip_slot = index;
@@ -1572,10 +1581,7 @@ package ptg_cancel_test_pkg;
       exchange_settle();
       quiet_pass(KILL_GLOBAL, 0, 0, label, planned, first_seen, stats);
       void'(check_spacing(first_seen, planned.size(), 0, label, 1'b1));
-      check_pass_registers(1'b1);
-      exchange_settle();
-      kill_write(KILL_GLOBAL, 0, 1'b0, done);
-      settle_book();
+      close_pass(KILL_GLOBAL, 0);
 
       // one pass per account, written in account order so that service order is write order
       label = "account passes over 32 accounts of one live order each";
@@ -1612,10 +1618,7 @@ package ptg_cancel_test_pkg;
       exchange_settle();
       quiet_pass(KILL_ACCOUNT, spread_account, 0, label, planned, first_seen, stats);
       void'(check_spacing(first_seen, planned.size(), 0, label, 1'b1));
-      check_pass_registers(1'b1);
-      exchange_settle();
-      kill_write(KILL_ACCOUNT, spread_account, 1'b0, done);
-      settle_book();
+      close_pass(KILL_ACCOUNT, spread_account);
     endtask
 
     // parity errors in what the walker reads: an order-store entry, or a word of its record of
@@ -1656,7 +1659,6 @@ package ptg_cancel_test_pkg;
       ptg_cancel planned[$];
       int first_seen;
       interval_stats_t stats;
-      longint done;
       string label = $sformatf("%s pass with a bad order-store entry", scope == KILL_SESSION ? "session" : "account");
       reg_write(RegParityLog, 32'h0);
       cancel_model.visit_order(scope, id, 1'b0, slots);
@@ -1682,10 +1684,7 @@ package ptg_cancel_test_pkg;
       if (planned.size() != 1 || planned[0].slot != bad)
         ptg_log::error($sformatf("%s: the model plans %0d cancels after the repair, expected only slot %0d",
                                  label, planned.size(), bad));
-      check_pass_registers(1'b1);
-      exchange_settle();
-      kill_write(scope, id, 1'b0, done);
-      settle_book();
+      close_pass(scope, id);
     endtask
 
     // a pass that starts as a scan of untrusted lists reads no record, so a bad word changes nothing
@@ -1724,10 +1723,7 @@ package ptg_cancel_test_pkg;
       reg_check(RegParityCount, model.parity_count, {label, ": PARITY_COUNT"});
       $display("%s: word %0d of slot %0d inverted, %0d cancels", label, word, target,
                monitor.seen.size() - first_seen);
-      check_pass_registers(1'b1);
-      exchange_settle();
-      kill_write(KILL_SESSION, session, 1'b0, done);
-      settle_book();
+      close_pass(KILL_SESSION, session);
     endtask
 
     task marks_scan_phase(input int session);
@@ -2170,10 +2166,7 @@ package ptg_cancel_test_pkg;
         end
         $display("%s: session kill written in %0d, cleared in %0d, global kill in %0d, order c0 %0d, egress stalled until %0d",
                  label, session_write, clear_write, global_write, order.c0, resume);
-        check_pass_registers(1'b1);
-        exchange_settle();
-        kill_write(KILL_GLOBAL, 0, 1'b0, done);
-        settle_book();
+        close_pass(KILL_GLOBAL, 0);
       end
       finish_cancel_test();
     endtask
@@ -2288,10 +2281,7 @@ package ptg_cancel_test_pkg;
       $display("%s: COMMIT written in cycle %0d, %0d cancels built before the flip, %0d after, %0d within %0d cycles of it matched the other bank",
                label, commit_accept, built_before, built_after, either, BankEdge);
       check_pass_start(accept, first_seen, label);
-      check_pass_registers(1'b1);
-      exchange_settle();
-      kill_write(KILL_SESSION, session, 1'b0, done);
-      settle_book();
+      close_pass(KILL_SESSION, session);
       finish_cancel_test();
     endtask
 
@@ -2302,7 +2292,6 @@ package ptg_cancel_test_pkg;
       ptg_cancel planned[$];
       int first_seen;
       interval_stats_t stats;
-      longint done;
       longint first_out;
       longint last_out;
       int during = 0;
@@ -2340,10 +2329,7 @@ package ptg_cancel_test_pkg;
         $display("%s: cancels from cycle %0d to %0d, %0d released messages between, %0d after", label,
                  first_out, last_out, during, after);
       end
-      check_pass_registers(1'b1);
-      exchange_settle();
-      kill_write(KILL_SESSION, session, 1'b0, done);
-      settle_book();
+      close_pass(KILL_SESSION, session);
       finish_cancel_test();
     endtask
 
