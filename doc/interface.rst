@@ -505,11 +505,16 @@ report's commit. The scope lists are not read by messages or reports. A parity e
 they are updated or read by the mass-cancel walker is a parity event of its own, logged as table
 13, and it marks the lists untrusted until reset, so that every later mass-cancel pass uses the scan of the order store. The
 free list carries parity as well. A bad free-list entry is dropped, so its slot is lost until
-reset, and is a parity event logged as table 14 with index 0. List and free-list events can only
-come from a faulty RAM, and their cycle is not specified.
+reset, and is a parity event logged as table 14 with index 0. The mass-cancel walker checks every
+order-store entry and every word of its record of cancelled slots that it reads. A bad order-store
+entry is a parity event logged as table 9 with the slot as index, and a bad word of the record is
+one logged as table 15 with the word number as index (see Kill and mass cancel for what the pass
+does with them). List, free-list and walker events can only come from a faulty RAM, and their
+cycle is not specified.
 
 Every event is counted. When several events arise in one cycle, the one logged is chosen in this
-order: an order-side message, a report, the scope lists or free list, a host read.
+order: an order-side message, a report, the scope lists or the walker, the free list, a host
+read.
 
 Reference prices
 ----------------
@@ -870,6 +875,17 @@ them is a parity event logged with that table and index, and the cancel is still
 stored data. Note that the ``PRICE`` field carries the order's open price in ticks, unscaled (not
 the price of a pending replace), which is the wire price only when the cancel template's
 ``PRICE_SCALE`` is 1.
+
+The walker checks the parity of every order-store entry and every word of its record of cancelled
+slots that it reads. A pass never builds a cancel from an order-store entry with bad parity. That
+order is skipped, the error is a parity event logged as table 9 with the order's slot as index, and
+the pass goes on with the next order of its list or scan. The record of cancelled slots holds one
+bit per order-store slot, in words of 64 slots (one word when ``NUM_ORDERS`` is below 64), and is
+cleared at every pass start. A pass never cancels an order twice. A word read with bad parity
+counts every slot in it as already cancelled, both when the walk records a cancel in it and when
+the scan reads it, and the error is a parity event logged as table 15 with the word number (slot
+div 64) as index. The live orders of that word that the pass has not yet cancelled are then left
+for a later pass.
 
 ``KILL_STATUS`` shows a pass running (pass active) and at least one scope waiting for its pass
 (pass pending). Pass pending reads set from w + 4 at the latest after a write with ``MASS_CANCEL``,
