@@ -357,3 +357,52 @@ Where the fix column names no change, the case stays in the known issues of the 
      - low
      - ``PRICE`` is the open price in ticks, unscaled, and scope 3 has no effect.
      - Cancel-builder unit tests, ``gate_kill_timing``.
+
+Faults found in the mass-cancel walker after it was built are listed below with their failing
+cases, in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 33 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - W1
+     - A global pass over 64 sessions that each hold one live order reads a head and a next link
+       per session, about 10 cycles per visit, so the pass falls about 128 cycles behind its
+       8-cycle clock.
+     - high
+     - The walker keeps the head of the next occupied session prefetched from the session head
+       flops and loads it as its cursor at the end of a list, so every visit costs one next-link
+       read (five cycles) whatever the shape of the lists.
+     - ``cancel_gen_shapes`` (a builder that takes cancel k at the first + 8k, no cancel late, over
+       64 sessions of one order, an account with one order in each session, session, account and
+       global passes over a full book, and the scan of a full book after a list parity error).
+   * - W2
+     - The walker reads an order-store entry with bad parity, builds a cancel from its data and
+       logs nothing.
+     - high
+     - The order store flags a walker answer read from the RAM with bad parity. The order is
+       skipped, and the error is a parity event of table 9 with the slot as index.
+     - ``store_walk_1`` (the flag against stored parity flips and forwarded writes),
+       ``cancel_gen_1`` to ``cancel_gen_3`` and ``cancel_gen_wide`` (no cancel from a bad entry,
+       one event per bad read).
+   * - W3
+     - A word of cancelled-slot marks with bad parity reads as none cancelled, so the scan after a
+       list parity error cancels again the orders the walk has cancelled, and nothing is logged.
+     - high
+     - A mark word with bad parity counts as all marked, is written back so, and is a parity event
+       of table 15 with the word number as index.
+     - ``cancel_gen_1`` to ``cancel_gen_3`` and ``cancel_gen_wide`` (mark words spoiled during
+       walks and ahead of the scan, no order handed twice in a pass, one event per bad read).
+   * - W4
+     - After a list parity error, a session or account pass over a full book scans every
+       order-store slot at one slot per free order-store cycle, and only one slot in 8 to 64 holds
+       an order of its scope, so the pass takes 25 to 220 cycles per cancel.
+     - medium
+     - None yet. The scan would need a record of live slots per scope that does not depend on the
+       lists.
+     - ``cancel_gen_scan_scope`` (known issue).

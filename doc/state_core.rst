@@ -25,7 +25,8 @@ Units
      - key lookup, book checks, reservation arithmetic, report application, fill notional
    * - ``ptg_scope_lists``
      - four link tables, account heads, session heads in flops
-     - head insert and unlink of live orders, in commit order
+     - head insert and unlink of live orders, in commit order (``ptg_scope_lists_update``), walker
+       read port and next-head prefetch (``ptg_scope_lists_walk``)
    * - ``ptg_exposure``
      - account exposure
      - ``EXPOSURE``, reserve and release per account side
@@ -257,16 +258,44 @@ offers one scope at a time to the walker, global first, then sessions, then acco
 its search again whenever a group of requests is released, so the walker always takes the
 highest-ranked ready scope.
 
-``ptg_cancel_gen`` walks the scope's list through a read port of ``ptg_scope_lists`` (a global pass
-moves from the end of one session list straight to the next occupied one, from a vector of the
-session heads' valid bits) and reads each
-visited order through a read port of the order store in ``ptg_book``, both at the lowest RAM
-priority. The lists unit applies every unlink of the cycle to the walker's cursor and to the slot
-it has read as next, so a delete under the cursor advances it. An order is handed to the builder
-when it is live, belongs to the scope and its session, account or the global kill is set in the
-register view at its visit. A parity error in a link or head read switches the pass to a scan of
-every order-store slot. The walker records the slots it has handed over in a RAM of marks, so the
-scan skips orders already cancelled in the same pass.
+``ptg_cancel_gen`` walks the scope's list through a read port of ``ptg_scope_lists``
+(``ptg_scope_lists_walk``) and reads each visited order through a read port of the order store in
+``ptg_book``, both at the lowest RAM priority. A next-link read takes five cycles from issue to the
+next issue. Session heads are flops, so a session or global pass reads no head through the RAM
+port. The walker keeps the next session of a global pass prefetched: the first occupied session
+above the one being walked is found from the vector of the session heads' valid bits, and the
+lists unit answers its head from the flops one cycle later with the list change of that cycle
+applied. At the end of a list the walker loads that head as its cursor in the same cycle, so a
+session of one order costs five cycles and no list shape costs more than one next-link read per
+visit. Only an account pass reads its head through the port, once, before its first visit. The
+prefetch follows the heads of three cycles before, so after a pass start it waits until those
+cycles hold every list change that arrived by the start, which is no later than the first head
+read took before. A prefetched head with bad parity is read again through the port, which logs the
+error and switches the pass to the scan.
+
+The lists unit applies every unlink of the cycle to the walker's cursor, to its prefetched head and
+to the slot it has read as next, so a delete under the cursor advances it. An order is handed to
+the builder when it is live, belongs to the scope and its session, account or the global kill is
+set in the register view at its visit. A parity error in a link or head read switches the pass to a
+scan of every order-store slot. The walker records the slots it has handed over in a RAM of marks
+(64 slots a word with parity), so the scan skips orders already cancelled in the same pass. The
+scan reads one slot per free order-store cycle, so its interval depends on how densely the live
+orders of the scope fill the order store (see the design review).
+
+The order store flags an entry that came from the RAM with bad parity (an entry forwarded from a
+write in flight is always good). The visit queue skips such an order at its decision and holds it
+until its parity event is taken. A mark word read with bad parity, in the read-modify-write of a
+mark or in a scan read, is taken as all marked, written back so, and raises an event of its own.
+Both kinds of event go through the lists unit's parity source (``ptg_walk_list_if``), which takes
+one into a holding register and logs it in the first cycle without a list event, so no event is
+lost and none needs a new source in the control unit.
+
+The four link tables are 65,536 words of 18 bits (a link and its parity) each, in 2,048 x 39
+macros that they fill only to 18 of 39 bits. They are not packed two words to a row, because the
+macros have one port and no write mask and an unlink writes one link of each of two different
+slots (the next link of the previous order and the previous link of the next one), so a packed row
+would need a read of the other half before every such write, more port cycles than the two-cycle
+commit window leaves.
 
 ``ptg_cancel_builder`` reads the session's ``LAYOUT``, the cancel image and the cancel template
 through ``ptg_cancel_layout_if`` (three cycles, in ``ptg_control``), overwrites the template's

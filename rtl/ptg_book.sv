@@ -146,7 +146,8 @@ module ptg_book
       .walk_slot  (walk.slot),
       .walk_ready (walk.ready),
       .walk_valid (walk.answer),
-      .walk_entry (walk.entry)
+      .walk_entry (walk.entry),
+      .walk_error (walk.entry_error)
   );
 
   // free list

@@ -27,7 +27,8 @@ module ptg_book_store
     input  slot_t        walk_slot,
     output logic         walk_ready,
     output logic         walk_valid,
-    output order_entry_t walk_entry
+    output order_entry_t walk_entry,
+    output logic         walk_error
 );
 
   localparam int SlotIndexWidth = $clog2(NUM_ORDERS);
@@ -308,12 +309,14 @@ module ptg_book_store
       walk_stage_entry[stage] <= walk_stage_write[stage-1] ? write_entry
           : walk_stage_entry[stage-1];
     end
+    walk_error <= 1'b0;
     if (walk_stage_write[RamLatency-1]) begin
       walk_entry <= write_entry;
     end else if (walk_stage_hit[RamLatency-1]) begin
       walk_entry <= walk_stage_entry[RamLatency-1];
     end else begin
       walk_entry <= ram_rdata[ORDER_ENTRY_WIDTH-1:0];
+      walk_error <= ^ram_rdata;
     end
   end
 

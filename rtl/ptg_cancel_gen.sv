@@ -26,6 +26,14 @@ module ptg_cancel_gen
   // the lists update stage, so that the walk holds every order inserted by then.
   localparam logic [1:0] SETTLE_CYCLES = 2'd2;
 
+  // The prefetched session head follows the occupied sessions of three cycles before and the
+  // heads of two cycles before. At a pass start it waits until those cycles hold every list
+  // change that arrived by the start (update stage five cycles after arrival), and after a list
+  // change of the walk until the new search has passed through.
+  localparam int AHEAD_WAIT_WIDTH = 4;
+  localparam logic [AHEAD_WAIT_WIDTH-1:0] AHEAD_SETTLE = AHEAD_WAIT_WIDTH'(8);
+  localparam logic [AHEAD_WAIT_WIDTH-1:0] AHEAD_REFRESH = AHEAD_WAIT_WIDTH'(3);
+
   // a list answer holds every unlink up to two cycles after its read
   localparam logic [AGE_WIDTH-1:0] SNAPSHOT_AGE = AGE_WIDTH'(3);
 
@@ -138,26 +146,23 @@ module ptg_cancel_gen
   // the unlink of the slot being read gives its next link at that commit, a later unlink of that
   // replacement moves it on, and from the snapshot age an unlink whose previous link is the slot
   // read (or that has none, for a head) replaces the successor.
-  walk_state_e                     walk_state;
-  logic                            request_head;
-  link_t                           cursor;
-  slot_t                           current;
-  logic                            current_removed;
-  logic        [    AGE_WIDTH-1:0] flight_age;
-  link_t                           replacement;
-  logic                            replacement_valid;
-  link_t                           replacement_next;
-  logic                            replacement_valid_next;
-  logic                            current_removed_next;
-  logic                            issue;
-  link_t                           successor;
-  logic                            list_ended;
-  logic                            last_list;
-  logic        [              1:0] settle;
-  logic                            next_list;
-  logic        [ NUM_SESSIONS-1:0] later_sessions;
-  logic        [ NUM_SESSIONS-1:0] candidates;
-  logic        [SESSION_WIDTH-1:0] first_candidate;
+  walk_state_e                 walk_state;
+  logic                        request_head;
+  link_t                       cursor;
+  slot_t                       current;
+  logic                        current_removed;
+  logic        [AGE_WIDTH-1:0] flight_age;
+  link_t                       replacement;
+  logic                        replacement_valid;
+  link_t                       replacement_next;
+  logic                        replacement_valid_next;
+  logic                        current_removed_next;
+  logic                        issue;
+  link_t                       successor;
+  logic                        list_ended;
+  logic                        lists_left;
+  logic        [          1:0] settle;
+  logic                        next_list;
 
   assign list.read = pass_state == PASS_WALK && walk_state == WALK_REQUEST && settle == '0
       && (request_head || (cursor.valid && visit_space));
@@ -189,24 +194,20 @@ module ptg_cancel_gen
   end
 
   assign successor = replacement_valid_next ? replacement_next : list.answer_link;
-  assign last_list = scope != KILL_GLOBAL
-      || walk_session == SESSION_WIDTH'(unsigned'(NUM_SESSIONS - 1));
-  assign list_ended = (walk_state == WALK_WAIT && list.answer && !list.answer_error
-      && !successor.valid) || (walk_state == WALK_REQUEST && !request_head && !cursor.valid);
-  assign next_list = list_ended && !last_list && candidates != '0;
-  assign walk_done = list_ended && !next_list;
-  assign switch_to_scan = (walk_state == WALK_WAIT && list.answer && list.answer_error)
-      || list.untrusted;
 
-  // Next occupied session of a global pass, found among the heads of the cycle before the list
-  // end. The first list end comes at least seven cycles after the pass start, and the heads of the
-  // cycle before it hold every insert that arrived by the pass start, so a session skipped as
-  // empty holds only orders inserted later. Shortening the settle breaks this.
-  assign later_sessions = {NUM_SESSIONS{1'b1}} << (int'(walk_session) + 1);
-
-  always_ff @(posedge clk) begin
-    candidates <= list.session_occupied & later_sessions;
-  end
+  // Next session list, prefetched so that a list end is followed by the read of the next head's
+  // link without a head read. The occupied sessions above the last one taken give the candidate,
+  // and the lists answer its head from the flops a cycle later.
+  logic  [    NUM_SESSIONS-1:0] search_mask;
+  logic  [    NUM_SESSIONS-1:0] candidates;
+  logic  [   SESSION_WIDTH-1:0] first_candidate;
+  logic  [   SESSION_WIDTH-1:0] next_session;
+  logic                         next_found;
+  logic  [   SESSION_WIDTH-1:0] ahead_session;
+  logic                         ahead_found;
+  logic  [AHEAD_WAIT_WIDTH-1:0] ahead_wait;
+  logic                         ahead_ready;
+  link_t                        ahead_link;
 
   always_comb begin
     first_candidate = '0;
@@ -218,9 +219,52 @@ module ptg_cancel_gen
   end
 
   always_ff @(posedge clk) begin
+    candidates    <= list.session_occupied & search_mask;
+    next_session  <= scope == KILL_GLOBAL ? first_candidate : scope_id[SESSION_WIDTH-1:0];
+    next_found    <= scope != KILL_GLOBAL || candidates != '0;
+    ahead_session <= next_session;
+    ahead_found   <= next_found;
+  end
+
+  assign list.head_session = next_session;
+  assign ahead_ready = ahead_wait == '0;
+
+  // the unlink of this cycle moves the head on
+  assign ahead_link = list.remove && list.head_link.valid && list.remove_slot == list.head_link.slot
+      ? list.remove_links.session_next : list.head_link;
+
+  assign list_ended = (walk_state == WALK_WAIT && list.answer && !list.answer_error
+      && !successor.valid) || (walk_state == WALK_REQUEST && !request_head && !cursor.valid);
+  assign next_list = list_ended && lists_left && ahead_ready && ahead_found;
+  assign walk_done = list_ended && (!lists_left || (ahead_ready && !ahead_found));
+  assign switch_to_scan = (walk_state == WALK_WAIT && list.answer && list.answer_error)
+      || list.untrusted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      search_mask <= '0;
+      ahead_wait  <= '0;
+      lists_left  <= 1'b0;
+    end else if (take) begin
+      search_mask <= '1;
+      ahead_wait  <= AHEAD_SETTLE;
+      lists_left  <= pass.pass_scope != KILL_ACCOUNT;
+    end else begin
+      if (ahead_wait != '0) begin
+        ahead_wait <= ahead_wait - 1'b1;
+      end
+      if (pass_state == PASS_WALK && next_list) begin
+        search_mask <= {NUM_SESSIONS{1'b1}} << (int'(ahead_session) + 1);
+        ahead_wait  <= AHEAD_REFRESH;
+        lists_left  <= scope == KILL_GLOBAL;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_state        <= WALK_REQUEST;
-      request_head      <= 1'b1;
+      request_head      <= 1'b0;
       cursor            <= '0;
       current           <= '0;
       current_removed   <= 1'b0;
@@ -232,7 +276,7 @@ module ptg_cancel_gen
     end else if (take) begin
       settle       <= SETTLE_CYCLES;
       walk_state   <= WALK_REQUEST;
-      request_head <= 1'b1;
+      request_head <= pass.pass_scope == KILL_ACCOUNT;
       cursor       <= '0;
       walk_session <= pass.pass_scope == KILL_SESSION ? pass.pass_id[SESSION_WIDTH-1:0] : '0;
     end else if (pass_state == PASS_WALK) begin
@@ -255,8 +299,10 @@ module ptg_cancel_gen
               replacement_valid <= 1'b1;
             end
           end else if (next_list) begin
-            walk_session <= first_candidate;
-            request_head <= 1'b1;
+            walk_session <= ahead_session;
+            cursor       <= ahead_link;
+            // a head with bad parity is read through the list port, which logs it
+            request_head <= list.head_error;
           end else if (list.remove && cursor.valid && list.remove_slot == cursor.slot) begin
             cursor <= removed_next;
           end
@@ -273,8 +319,9 @@ module ptg_cancel_gen
             request_head <= 1'b0;
             cursor       <= successor;
             if (next_list) begin
-              walk_session <= first_candidate;
-              request_head <= 1'b1;
+              walk_session <= ahead_session;
+              cursor       <= ahead_link;
+              request_head <= list.head_error;
             end
           end
         end
@@ -305,7 +352,7 @@ module ptg_cancel_gen
   end
 
   assign scan_read = pass_state == PASS_SCAN && !scan_marks_valid && !scan_marks_wait
-      && scan_marked_pass;
+      && scan_marked_pass && marks_idle;
   assign scan_step = pass_state == PASS_SCAN && scan_marks_valid && visit_space;
   assign scan_push = scan_step && !scan_marks[scan_bit];
   assign scan_done = scan_step && scan_slot[SLOT_ADDRESS_WIDTH-1:0] == '1;
@@ -344,12 +391,16 @@ module ptg_cancel_gen
   end
 
   // visits
-  logic  visit_push;
+  logic visit_push;
   slot_t visit_slot;
-  logic  mark;
+  logic mark;
   slot_t mark_slot;
-  logic  mark_space;
-  logic  handed;
+  logic mark_space;
+  logic handed;
+  logic visit_parity_event;
+  slot_t visit_parity_slot;
+  logic marks_parity_event;
+  logic [MARK_WORD_WIDTH-1:0] marks_parity_word;
 
   assign visit_push = (issue && !request_head) || scan_push;
   assign visit_slot = scan_push ? slot_t'(scan_slot[SLOT_ADDRESS_WIDTH-1:0]) : cursor.slot;
@@ -374,6 +425,9 @@ module ptg_cancel_gen
       .mark         (mark),
       .mark_slot    (mark_slot),
       .mark_space   (mark_space),
+      .parity_event (visit_parity_event),
+      .parity_slot  (visit_parity_slot),
+      .parity_ready (list.parity_ready),
       .cancel       (cancel),
       .handed       (handed)
   );
@@ -383,17 +437,26 @@ module ptg_cancel_gen
   ptg_cancel_gen_marks #(
       .NUM_ORDERS(NUM_ORDERS)
   ) u_marks (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (take),
-      .mark       (mark),
-      .mark_slot  (mark_slot),
-      .mark_space (mark_space),
-      .idle       (marks_idle),
-      .scan_read  (scan_read),
-      .scan_word  (scan_word),
-      .scan_answer(scan_answer),
-      .scan_marks (scan_answer_marks)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (take),
+      .mark        (mark),
+      .mark_slot   (mark_slot),
+      .mark_space  (mark_space),
+      .idle        (marks_idle),
+      .scan_read   (scan_read),
+      .scan_word   (scan_word),
+      .scan_answer (scan_answer),
+      .scan_marks  (scan_answer_marks),
+      .parity_event(marks_parity_event),
+      .parity_word (marks_parity_word),
+      .parity_ready(list.parity_ready && !visit_parity_event)
   );
+
+  // parity events of the walker's reads, order-store entries first
+  assign list.parity_event = visit_parity_event || marks_parity_event;
+  assign list.parity_table = visit_parity_event ? TABLE_ORDER_STORE : TABLE_CANCEL_MARKS;
+  assign list.parity_index = visit_parity_event ? TABLE_INDEX_WIDTH'(visit_parity_slot)
+      : TABLE_INDEX_WIDTH'(marks_parity_word);
 
 endmodule

@@ -22,7 +22,12 @@ module ptg_cancel_gen_marks
     input  logic                          scan_read,
     input  logic [WORD_ADDRESS_WIDTH-1:0] scan_word,
     output logic                          scan_answer,
-    output logic [         WORD_BITS-1:0] scan_marks
+    output logic [         WORD_BITS-1:0] scan_marks,
+
+    // word read with bad parity, held until taken
+    output logic                          parity_event,
+    output logic [WORD_ADDRESS_WIDTH-1:0] parity_word,
+    input  logic                          parity_ready
 );
 
   localparam int RAM_LATENCY = 3;
@@ -98,11 +103,15 @@ module ptg_cancel_gen_marks
   end
   assign head_bit = queue_slot[BIT_WIDTH-1:0];
 
-  // a word with bad parity reads as unmarked, which can repeat a cancel but never loses one
-  assign read_bits = ^ram_read_word ? '0 : ram_read_word[WORD_BITS-1:0];
+  // A word with bad parity reads as all marked, so that no order is cancelled twice, at the cost
+  // of the live orders of that word that the pass has not yet reached.
+  logic read_error;
+
+  assign read_error = ^ram_read_word;
+  assign read_bits = read_error ? '1 : ram_read_word[WORD_BITS-1:0];
 
   assign queue_pop = state == MARK_WRITE;
-  assign idle = state == MARK_IDLE && queue_empty && !scan_busy;
+  assign idle = state == MARK_IDLE && queue_empty && !scan_busy && !parity_event;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,7 +120,7 @@ module ptg_cancel_gen_marks
     end else begin
       case (state)
         MARK_IDLE: begin
-          if (!queue_empty && !scan_busy) begin
+          if (!queue_empty && !scan_busy && !parity_event) begin
             word_address <= head_word;
             bit_address  <= head_bit;
             if (dirty[head_word]) begin
@@ -151,7 +160,7 @@ module ptg_cancel_gen_marks
     ram_address = word_address;
     ram_write_bits = word_bits;
     ram_write_bits[bit_address] = 1'b1;
-    if (state == MARK_IDLE && !queue_empty && !scan_busy) begin
+    if (state == MARK_IDLE && !queue_empty && !scan_busy && !parity_event) begin
       ram_enable  = dirty[head_word];
       ram_address = head_word;
     end else if (state == MARK_WRITE) begin
@@ -177,6 +186,14 @@ module ptg_cancel_gen_marks
   );
 
   // scan reads, taken only while the engine is idle
+  logic [WORD_ADDRESS_WIDTH-1:0] scan_address;
+  logic                          mark_read_done;
+  logic                          scan_read_done;
+
+  assign mark_read_done = state == MARK_WAIT
+      && wait_count == WAIT_WIDTH'(unsigned'(RAM_LATENCY - 1));
+  assign scan_read_done = scan_busy && scan_wait == WAIT_WIDTH'(unsigned'(RAM_LATENCY - 1));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scan_busy   <= 1'b0;
@@ -185,9 +202,10 @@ module ptg_cancel_gen_marks
     end else begin
       scan_answer <= 1'b0;
       if (scan_read) begin
-        scan_busy  <= 1'b1;
-        scan_wait  <= '0;
-        scan_dirty <= dirty[scan_word];
+        scan_busy    <= 1'b1;
+        scan_wait    <= '0;
+        scan_dirty   <= dirty[scan_word];
+        scan_address <= scan_word;
       end else if (scan_busy) begin
         scan_wait <= scan_wait + 1'b1;
         if (scan_wait == WAIT_WIDTH'(unsigned'(RAM_LATENCY - 1))) begin
@@ -196,6 +214,25 @@ module ptg_cancel_gen_marks
           scan_marks  <= scan_dirty ? read_bits : '0;
         end
       end
+    end
+  end
+
+  // parity events of the read-modify-write and of dirty scan words
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parity_event <= 1'b0;
+    end else if ((mark_read_done || (scan_read_done && scan_dirty)) && read_error) begin
+      parity_event <= 1'b1;
+    end else if (parity_ready) begin
+      parity_event <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mark_read_done) begin
+      parity_word <= word_address;
+    end else if (scan_read_done) begin
+      parity_word <= scan_address;
     end
   end
 

@@ -30,6 +30,11 @@ module ptg_cancel_gen_visit
     output slot_t mark_slot,
     input logic mark_space,
 
+    // order-store entry read with bad parity, skipped once its event is taken
+    output logic  parity_event,
+    output slot_t parity_slot,
+    input  logic  parity_ready,
+
     ptg_cancel_order_if.walker cancel,
     output logic handed
 );
@@ -53,6 +58,7 @@ module ptg_cancel_gen_visit
     logic                 answered;
     logic [AGE_WIDTH-1:0] age;
     logic                 usable;
+    logic                 bad;
     logic                 killed;
   } item_t;
 
@@ -124,7 +130,10 @@ module ptg_cancel_gen_visit
   assign cancel.valid = head_decided && head_keep && (!head_item.walk || mark_space);
   assign cancel.order = entries[head_entry];
   assign handed = cancel.valid && cancel.ready;
-  assign pop = head_decided && (!head_keep || handed);
+  assign pop = head_decided && (head_keep ? handed : !head_item.bad || parity_ready);
+
+  assign parity_event = head_decided && head_item.bad;
+  assign parity_slot = head_item.slot;
 
   assign mark = handed && head_item.walk;
   assign mark_slot = head_item.slot;
@@ -168,8 +177,10 @@ module ptg_cancel_gen_visit
 
       if (store.answer) begin
         items[answer_entry].answered <= 1'b1;
-        items[answer_entry].age      <= AGE_WIDTH'(1);
-        items[answer_entry].usable   <= store.entry.live && !store.entry.ended && entry_in_scope;
+        items[answer_entry].age <= AGE_WIDTH'(1);
+        items[answer_entry].usable   <= store.entry.live && !store.entry.ended && entry_in_scope
+            && !store.entry_error;
+        items[answer_entry].bad <= store.entry_error;
       end
       if (kill_trail[KILL_LATENCY-1]) begin
         items[kill_entry].killed <= visit_killed;
@@ -183,6 +194,7 @@ module ptg_cancel_gen_visit
             answered: 1'b0,
             age: '0,
             usable: 1'b0,
+            bad: 1'b0,
             killed: 1'b0
         };
       end

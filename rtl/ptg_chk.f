@@ -23,6 +23,7 @@ rtl/chk/ptg_notice_chk.sv
 rtl/chk/ptg_position_chk.sv
 rtl/chk/ptg_ram_sp_chk.sv
 rtl/chk/ptg_scope_lists_chk.sv
+rtl/chk/ptg_scope_lists_walk_chk.sv
 rtl/chk/ptg_scope_lists_table_chk.sv
 rtl/chk/ptg_sequencer_chk.sv
 rtl/chk/ptg_verdict_chk.sv

@@ -64,6 +64,8 @@ rtl/ptg_exposure.sv
 rtl/ptg_position.sv
 rtl/ptg_throttle.sv
 rtl/ptg_scope_lists_table.sv
+rtl/ptg_scope_lists_update.sv
+rtl/ptg_scope_lists_walk.sv
 rtl/ptg_scope_lists.sv
 rtl/ptg_cancel_gen_marks.sv
 rtl/ptg_cancel_gen_visit.sv

@@ -376,6 +376,10 @@ module ptg_gate
     assign walk_list.read_head = 1'b0;
     assign walk_list.read_account = 1'b0;
     assign walk_list.read_index = '0;
+    assign walk_list.head_session = '0;
+    assign walk_list.parity_event = 1'b0;
+    assign walk_list.parity_table = TABLE_ORDER_STORE;
+    assign walk_list.parity_index = '0;
     assign walk_order.read = 1'b0;
     assign walk_order.slot = '0;
     assign cancel_order.pass_start = 1'b0;

@@ -153,10 +153,11 @@ package ptg_pkg;
     TABLE_SESSION_THROTTLE  = 5'd11,
     TABLE_BOOK_INDEX        = 5'd12,
     TABLE_SCOPE_LIST        = 5'd13,
-    TABLE_FREE_LIST         = 5'd14
+    TABLE_FREE_LIST         = 5'd14,
+    TABLE_CANCEL_MARKS      = 5'd15
   } table_e;
 
-  localparam int NUM_TABLES = 15;
+  localparam int NUM_TABLES = 16;
   localparam int TABLE_INDEX_WIDTH = 20;
   localparam int STAGING_WORDS = 20;
   localparam int STAGING_WIDTH = STAGING_WORDS * 32;

@@ -227,11 +227,9 @@ module ptg_scope_lists
   logic  account_next_error;
   logic  account_previous_error;
   logic  account_head_error;
-  link_t inserted;
 
   assign session_head = session_word[LINK_WIDTH-1:0];
   assign session_head_error = ^session_word;
-  assign inserted = '{valid: 1'b1, slot: operation[UPDATE_STAGE].slot};
 
   logic             [1:0] session_next_write;
   slot_address_t    [1:0] session_next_address;
@@ -251,77 +249,38 @@ module ptg_scope_lists
   logic                   session_head_write;
   link_t                  session_head_link;
 
-  always_comb begin
-    session_next_write       = '0;
-    session_next_address     = '0;
-    session_next_link        = '0;
-    session_previous_write   = '0;
-    session_previous_address = '0;
-    session_previous_link    = '0;
-    account_next_write       = '0;
-    account_next_address     = '0;
-    account_next_link        = '0;
-    account_previous_write   = '0;
-    account_previous_address = '0;
-    account_previous_link    = '0;
-    account_head_write       = '0;
-    account_head_address     = '0;
-    account_head_link        = '0;
-    session_head_write       = 1'b0;
-    session_head_link        = '0;
-
-    if (operation[UPDATE_STAGE].insert) begin
-      // new slot at the head, old heads point back to it
-      session_next_write[0]       = 1'b1;
-      session_next_address[0]     = operation[UPDATE_STAGE].slot[SLOT_ADDRESS_WIDTH-1:0];
-      session_next_link[0]        = session_head;
-      session_previous_write[0]   = 1'b1;
-      session_previous_address[0] = operation[UPDATE_STAGE].slot[SLOT_ADDRESS_WIDTH-1:0];
-      session_previous_write[1]   = session_head.valid;
-      session_previous_address[1] = session_head.slot[SLOT_ADDRESS_WIDTH-1:0];
-      session_previous_link[1]    = inserted;
-      account_next_write[0]       = 1'b1;
-      account_next_address[0]     = operation[UPDATE_STAGE].slot[SLOT_ADDRESS_WIDTH-1:0];
-      account_next_link[0]        = account_head;
-      account_previous_write[0]   = 1'b1;
-      account_previous_address[0] = operation[UPDATE_STAGE].slot[SLOT_ADDRESS_WIDTH-1:0];
-      account_previous_write[1]   = account_head.valid;
-      account_previous_address[1] = account_head.slot[SLOT_ADDRESS_WIDTH-1:0];
-      account_previous_link[1]    = inserted;
-      account_head_write[0]       = 1'b1;
-      account_head_address[0]     = operation[UPDATE_STAGE].account[ACCOUNT_ADDRESS_WIDTH-1:0];
-      account_head_link[0]        = inserted;
-      session_head_write          = 1'b1;
-      session_head_link           = inserted;
-    end else if (operation[UPDATE_STAGE].remove) begin
-      // session list unlink
-      if (session_previous.valid) begin
-        session_next_write[0]   = 1'b1;
-        session_next_address[0] = session_previous.slot[SLOT_ADDRESS_WIDTH-1:0];
-        session_next_link[0]    = session_next;
-      end else begin
-        session_head_write = 1'b1;
-        session_head_link  = session_next;
-      end
-      session_previous_write[0]   = session_next.valid;
-      session_previous_address[0] = session_next.slot[SLOT_ADDRESS_WIDTH-1:0];
-      session_previous_link[0]    = session_previous;
-
-      // account list unlink
-      if (account_previous.valid) begin
-        account_next_write[0]   = 1'b1;
-        account_next_address[0] = account_previous.slot[SLOT_ADDRESS_WIDTH-1:0];
-        account_next_link[0]    = account_next;
-      end else begin
-        account_head_write[0]   = 1'b1;
-        account_head_address[0] = operation[UPDATE_STAGE].account[ACCOUNT_ADDRESS_WIDTH-1:0];
-        account_head_link[0]    = account_next;
-      end
-      account_previous_write[0]   = account_next.valid;
-      account_previous_address[0] = account_next.slot[SLOT_ADDRESS_WIDTH-1:0];
-      account_previous_link[0]    = account_previous;
-    end
-  end
+  ptg_scope_lists_update #(
+      .NUM_ACCOUNTS(NUM_ACCOUNTS),
+      .NUM_ORDERS  (NUM_ORDERS)
+  ) u_update (
+      .insert                  (operation[UPDATE_STAGE].insert),
+      .remove                  (operation[UPDATE_STAGE].remove),
+      .slot                    (operation[UPDATE_STAGE].slot),
+      .account                 (operation[UPDATE_STAGE].account[ACCOUNT_ADDRESS_WIDTH-1:0]),
+      .session_head            (session_head),
+      .account_head            (account_head),
+      .session_next            (session_next),
+      .session_previous        (session_previous),
+      .account_next            (account_next),
+      .account_previous        (account_previous),
+      .session_next_write      (session_next_write),
+      .session_next_address    (session_next_address),
+      .session_next_link       (session_next_link),
+      .session_previous_write  (session_previous_write),
+      .session_previous_address(session_previous_address),
+      .session_previous_link   (session_previous_link),
+      .account_next_write      (account_next_write),
+      .account_next_address    (account_next_address),
+      .account_next_link       (account_next_link),
+      .account_previous_write  (account_previous_write),
+      .account_previous_address(account_previous_address),
+      .account_previous_link   (account_previous_link),
+      .account_head_write      (account_head_write),
+      .account_head_address    (account_head_address),
+      .account_head_link       (account_head_link),
+      .session_head_write      (session_head_write),
+      .session_head_link       (session_head_link)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctrl.init_start) begin
@@ -331,18 +290,7 @@ module ptg_scope_lists
     end
   end
 
-  // walker reads
-  // A walker read takes a cycle in which its table has no read or queued write, and its answer
-  // leaves the unit four cycles after the issue, from whichever table it read.
-  typedef struct packed {
-    logic                        valid;
-    logic                        head;
-    logic                        account;
-    logic [ACCOUNT_ID_WIDTH-1:0] index;
-  } walk_step_t;
-
-  localparam int WALK_ANSWER_STAGE = TABLE_LATENCY + 1;
-
+  // walker read port
   // the build without the walker leaves the walk outputs of the tables unread
   /* verilator lint_off UNUSEDSIGNAL */
   logic         walk_session_next_ready;
@@ -357,128 +305,58 @@ module ptg_scope_lists
   logic         walk_account_head_read;
   logic         event_next;
   logic         untrusted;
-  table_index_t walk_event_index;
   logic         walk_event_pending;
+  table_index_t walk_event_index;
+  logic         walker_event_held;
+  table_e       walker_event_table;
+  table_index_t walker_event_index;
+  scope_links_t update_links;
+
+  assign update_links = '{
+          account_prev: account_previous,
+          account_next: account_next,
+          session_prev: session_previous,
+          session_next: session_next
+      };
 
   if (MASS_CANCEL_EN) begin : g_walk
-    logic                        walk_issue;
-    walk_step_t                  walk_answer_step;
-    walk_step_t                  walk_step         [1:WALK_ANSWER_STAGE];
-    logic                        walk_error;
-    logic       [WORD_WIDTH-1:0] walk_session_word;
-
-    always_comb begin
-      case ({
-        walk.read_head, walk.read_account
-      })
-        2'b10:   walk.ready = 1'b1;
-        2'b11:   walk.ready = walk_account_head_ready;
-        2'b00:   walk.ready = walk_session_next_ready;
-        default: walk.ready = walk_account_next_ready;
-      endcase
-    end
-
-    assign walk_issue = walk.read && walk.ready;
-    assign walk_session_next_read = walk_issue && !walk.read_head && !walk.read_account;
-    assign walk_account_next_read = walk_issue && !walk.read_head && walk.read_account;
-    assign walk_account_head_read = walk_issue && walk.read_head && walk.read_account;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        for (int stage = 1; stage <= WALK_ANSWER_STAGE; stage++) begin
-          walk_step[stage] <= '0;
-        end
-      end else begin
-        walk_step[1] <= '{
-            valid: walk_issue,
-            head: walk.read_head,
-            account: walk.read_account,
-            index: walk.read_index
-        };
-        for (int stage = 2; stage <= WALK_ANSWER_STAGE; stage++) begin
-          walk_step[stage] <= walk_step[stage-1];
-        end
-      end
-    end
-
-    // session heads sampled a cycle before the answer, as the tables forward their writes
-    always_ff @(posedge clk) begin
-      walk_session_word <= session_head_word[walk_step[TABLE_LATENCY].index[SESSION_WIDTH-1:0]];
-    end
-
-    assign walk_answer_step = walk_step[WALK_ANSWER_STAGE];
-
-    always_comb begin
-      case ({
-        walk_answer_step.head, walk_answer_step.account
-      })
-        2'b10: begin
-          walk.answer_link = walk_session_word[LINK_WIDTH-1:0];
-          walk_error = ^walk_session_word;
-        end
-        2'b11: begin
-          walk.answer_link = account_head;
-          walk_error = walk_account_head_error;
-        end
-        2'b00: begin
-          walk.answer_link = session_next;
-          walk_error = walk_session_next_error;
-        end
-        default: begin
-          walk.answer_link = account_next;
-          walk_error = walk_account_next_error;
-        end
-      endcase
-    end
-
-    assign walk.answer = walk_answer_step.valid;
-    assign walk.answer_error = walk_answer_step.valid && walk_error;
-
-    // a walker event waits while a maintenance event takes the cycle
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        walk_event_pending <= 1'b0;
-      end else if (walk.answer_error) begin
-        walk_event_pending <= 1'b1;
-      end else if (!event_next) begin
-        walk_event_pending <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (walk.answer_error) begin
-        if (!walk_answer_step.head) begin
-          walk_event_index <= table_index_t'(walk_answer_step.index[SLOT_ADDRESS_WIDTH-1:0]);
-        end else if (!walk_answer_step.account) begin
-          walk_event_index <= SESSION_HEAD_BASE
-              + table_index_t'(walk_answer_step.index[SESSION_WIDTH-1:0]);
-        end else begin
-          walk_event_index <= ACCOUNT_HEAD_BASE
-              + table_index_t'(walk_answer_step.index[ACCOUNT_ADDRESS_WIDTH-1:0]);
-        end
-      end
-    end
-
-    // unlinks in commit order
-    assign walk.remove = operation[UPDATE_STAGE].remove;
-    assign walk.remove_slot = operation[UPDATE_STAGE].slot;
-    assign walk.remove_session = operation[UPDATE_STAGE].session;
-    assign walk.remove_account = operation[UPDATE_STAGE].account;
-    assign walk.remove_links = '{
-            account_prev: account_previous,
-            account_next: account_next,
-            session_prev: session_previous,
-            session_next: session_next
-        };
-    assign walk.untrusted = untrusted;
-
-    // occupied session lists
-    always_comb begin
-      for (int session = 0; session < NUM_SESSIONS; session++) begin
-        walk.session_occupied[session] = session_head_word[session][LINK_WIDTH-1]
-            || ^session_head_word[session];
-      end
-    end
+    ptg_scope_lists_walk #(
+        .NUM_ACCOUNTS (NUM_ACCOUNTS),
+        .NUM_ORDERS   (NUM_ORDERS),
+        .TABLE_LATENCY(TABLE_LATENCY)
+    ) u_walk (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .walk                (walk),
+        .session_head_word   (session_head_word),
+        .session_head_write  (session_head_write),
+        .session_head_session(operation[UPDATE_STAGE].session),
+        .session_head_link   (session_head_link),
+        .remove              (operation[UPDATE_STAGE].remove),
+        .remove_slot         (operation[UPDATE_STAGE].slot),
+        .remove_session      (operation[UPDATE_STAGE].session),
+        .remove_account      (operation[UPDATE_STAGE].account),
+        .remove_links        (update_links),
+        .session_next_read   (walk_session_next_read),
+        .account_next_read   (walk_account_next_read),
+        .account_head_read   (walk_account_head_read),
+        .session_next_ready  (walk_session_next_ready),
+        .account_next_ready  (walk_account_next_ready),
+        .account_head_ready  (walk_account_head_ready),
+        .session_next_error  (walk_session_next_error),
+        .account_next_error  (walk_account_next_error),
+        .account_head_error  (walk_account_head_error),
+        .session_next_link   (session_next),
+        .account_next_link   (account_next),
+        .account_head_link   (account_head),
+        .maintenance_event   (event_next),
+        .list_event_pending  (walk_event_pending),
+        .list_event_index    (walk_event_index),
+        .walker_event_held   (walker_event_held),
+        .walker_event_table  (walker_event_table),
+        .walker_event_index  (walker_event_index),
+        .untrusted           (untrusted)
+    );
   end else begin : g_no_walk
     assign walk.ready = 1'b0;
     assign walk.answer = 1'b0;
@@ -491,11 +369,17 @@ module ptg_scope_lists
     assign walk.remove_links = '0;
     assign walk.untrusted = 1'b0;
     assign walk.session_occupied = '0;
+    assign walk.head_link = '0;
+    assign walk.head_error = 1'b0;
+    assign walk.parity_ready = 1'b0;
     assign walk_session_next_read = 1'b0;
     assign walk_account_next_read = 1'b0;
     assign walk_account_head_read = 1'b0;
     assign walk_event_pending = 1'b0;
     assign walk_event_index = '0;
+    assign walker_event_held = 1'b0;
+    assign walker_event_table = TABLE_SCOPE_LIST;
+    assign walker_event_index = '0;
   end
 
   // tables
@@ -615,10 +499,11 @@ module ptg_scope_lists
       .write_link       (account_head_link)
   );
 
-  // parity event, lowest index of the operation
-  logic                         link_error;
-  logic                         event_valid;
-  logic [TABLE_INDEX_WIDTH-1:0] event_index;
+  // parity event, lowest index of the operation, then a walker read, then a walker event
+  logic         link_error;
+  logic         event_valid;
+  table_e       event_table;
+  table_index_t event_index;
 
   assign link_error = session_next_error || session_previous_error || account_next_error
       || account_previous_error;
@@ -629,7 +514,7 @@ module ptg_scope_lists
     if (!rst_n) begin
       event_valid <= 1'b0;
     end else begin
-      event_valid <= event_next || walk_event_pending;
+      event_valid <= event_next || walk_event_pending || walker_event_held;
     end
   end
 
@@ -644,38 +529,36 @@ module ptg_scope_lists
   end
 
   always_ff @(posedge clk) begin
-    if (!event_next && walk_event_pending) begin
+    event_table <= TABLE_SCOPE_LIST;
+    if (event_next) begin
+      if (operation[UPDATE_STAGE].remove) begin
+        event_index <= table_index_t'(operation[UPDATE_STAGE].slot);
+      end else if (session_head_error) begin
+        event_index <= SESSION_HEAD_BASE + table_index_t'(operation[UPDATE_STAGE].session);
+      end else begin
+        event_index <= ACCOUNT_HEAD_BASE + table_index_t'(operation[UPDATE_STAGE].account);
+      end
+    end else if (walk_event_pending) begin
       event_index <= walk_event_index;
-    end else if (operation[UPDATE_STAGE].remove) begin
-      event_index <= table_index_t'(operation[UPDATE_STAGE].slot);
-    end else if (session_head_error) begin
-      event_index <= SESSION_HEAD_BASE + table_index_t'(operation[UPDATE_STAGE].session);
     end else begin
-      event_index <= ACCOUNT_HEAD_BASE + table_index_t'(operation[UPDATE_STAGE].account);
+      event_table <= walker_event_table;
+      event_index <= walker_event_index;
     end
   end
 
   assign parity.event_valid = event_valid;
-  assign parity.table_id = TABLE_SCOPE_LIST;
+  assign parity.table_id = event_table;
   assign parity.index = event_index;
 
   // host answer
-  scope_links_t                     host_links;
-  logic         [STAGING_WIDTH-1:0] host_data;
-  logic                             host_error;
-
-  assign host_links = '{
-          account_prev: account_previous,
-          account_next: account_next,
-          session_prev: session_previous,
-          session_next: session_next
-      };
+  logic [STAGING_WIDTH-1:0] host_data;
+  logic                     host_error;
 
   always_comb begin
     host_data  = '0;
     host_error = 1'b0;
     if (host_kind == HOST_SLOT) begin
-      host_data  = STAGING_WIDTH'(host_links);
+      host_data  = STAGING_WIDTH'(update_links);
       host_error = link_error;
     end else if (host_kind == HOST_SESSION) begin
       host_data  = STAGING_WIDTH'(session_head);

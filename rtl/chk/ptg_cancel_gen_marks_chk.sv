@@ -6,7 +6,12 @@ module ptg_cancel_gen_marks_chk (
     input logic mark_space,
     input logic scan_read,
     input logic idle,
-    input logic scan_answer
+    input logic scan_answer,
+    input logic scan_marked,
+    input logic read_error,
+    input logic parity_event,
+    input logic parity_ready,
+    input logic parity_word_changes
 );
 
   no_mark_when_full :
@@ -21,15 +26,30 @@ module ptg_cancel_gen_marks_chk (
   clear_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> idle);
 
+  // a word with bad parity never reads as unmarked
+  bad_word_all_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_answer && $past(
+      read_error
+  ) |-> scan_marked);
+
+  event_held :
+  assert property (@(posedge clk) disable iff (!rst_n) parity_event && !parity_ready |=>
+      parity_event && !parity_word_changes);
+
 endmodule
 
 bind ptg_cancel_gen_marks ptg_cancel_gen_marks_chk u_ptg_cancel_gen_marks_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (clear),
-    .mark       (mark),
-    .mark_space (mark_space),
-    .scan_read  (scan_read),
-    .idle       (idle),
-    .scan_answer(scan_answer)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .clear              (clear),
+    .mark               (mark),
+    .mark_space         (mark_space),
+    .scan_read          (scan_read),
+    .idle               (idle),
+    .scan_answer        (scan_answer),
+    .scan_marked        (!scan_dirty || scan_marks == '1),
+    .read_error         (read_error && scan_busy),
+    .parity_event       (parity_event),
+    .parity_ready       (parity_ready),
+    .parity_word_changes(mark_read_done || scan_read_done)
 );

@@ -14,7 +14,11 @@ module ptg_cancel_gen_visit_chk #(
     input logic [POINTER_WIDTH-1:0] kill_pointer,
     input logic [POINTER_WIDTH-1:0] tail,
     input logic                     walk_item_usable,
-    input logic                     head_decided
+    input logic                     head_decided,
+    input logic                     cancel_valid,
+    input logic                     head_bad,
+    input logic                     parity_event,
+    input logic                     parity_ready
 );
 
   localparam logic [POINTER_WIDTH-1:0] FULL = POINTER_WIDTH'(DEPTH);
@@ -39,9 +43,16 @@ module ptg_cancel_gen_visit_chk #(
   pop_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head != kill_pointer);
 
-  // a walked order still live at its decision belongs to the pass scope
+  // a walked order still live at its decision belongs to the pass scope, unless its entry is bad
   walked_order_in_scope :
   assert property (@(posedge clk) disable iff (!rst_n) head_decided |-> walk_item_usable);
+
+  // an order whose entry has bad parity is skipped, and only once its event is taken
+  no_cancel_from_bad_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_valid |-> !head_bad);
+
+  bad_entry_held_for_event :
+  assert property (@(posedge clk) disable iff (!rst_n) parity_event && !parity_ready |-> !pop);
 
 endmodule
 
@@ -59,7 +70,11 @@ bind ptg_cancel_gen_visit ptg_cancel_gen_visit_chk #(
     .answer_pointer(answer_pointer),
     .kill_pointer(kill_pointer),
     .tail(tail),
-    .walk_item_usable(!head_item.walk || head_item.dead || head_item.usable
+    .walk_item_usable(!head_item.walk || head_item.dead || head_item.usable || head_item.bad
         || !entries[head_entry].live || entries[head_entry].ended),
-    .head_decided(head_decided)
+    .head_decided(head_decided),
+    .cancel_valid(cancel.valid),
+    .head_bad(head_item.bad),
+    .parity_event(parity_event),
+    .parity_ready(parity_ready)
 );

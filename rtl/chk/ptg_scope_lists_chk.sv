@@ -23,10 +23,8 @@ module ptg_scope_lists_chk
     input logic                           event_valid,
     input table_e                         event_table,
     input logic                           untrusted,
-    input logic                           walk_issue,
-    input logic                           walk_answer,
-    input logic                           walk_error,
-    input logic                           walk_event_pending
+    input logic                           walk_event_pending,
+    input logic                           walker_event_held
 );
 
   localparam int HOST_LIMIT = 50;
@@ -110,22 +108,25 @@ module ptg_scope_lists_chk
   event_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(event_valid));
 
+  logic list_event;
+
+  assign list_event = event_valid && event_table == TABLE_SCOPE_LIST;
+
   event_of_operation :
-  assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) list_event |-> $past(
       operation, UPDATE_STAGE + 1
   ) || $past(
       walk_event_pending
-  )) && event_table == TABLE_SCOPE_LIST);
+  ));
 
-  // walker reads
-  walk_answer_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_issue |-> ##4 walk_answer);
+  event_of_walker :
+  assert property (@(posedge clk) disable iff (!rst_n) event_valid && !list_event |-> $past(
+      walker_event_held
+  ) && (event_table == TABLE_ORDER_STORE || event_table == TABLE_CANCEL_MARKS));
 
-  walk_answer_of_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_answer |-> $past(walk_issue, 4));
-
-  walk_event_single :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_error |-> !walk_event_pending);
+  // maintenance events are two cycles apart, so a walker event waits three cycles at most
+  walker_event_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) not (walker_event_held [* 4]));
 
   // lists untrusted from the first event until reset
   untrusted_held :
@@ -137,7 +138,7 @@ module ptg_scope_lists_chk
   ) |-> event_valid || walk_event_pending);
 
   event_marks_untrusted :
-  assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> untrusted);
+  assert property (@(posedge clk) disable iff (!rst_n) list_event |-> untrusted);
 
   // init sweep
   init_done_held :
@@ -171,8 +172,6 @@ bind ptg_scope_lists ptg_scope_lists_chk #(
     .event_valid       (event_valid),
     .event_table       (parity.table_id),
     .untrusted         (untrusted),
-    .walk_issue        (walk.read && walk.ready),
-    .walk_answer       (walk.answer),
-    .walk_error        (walk.answer_error),
-    .walk_event_pending(walk_event_pending)
+    .walk_event_pending(walk_event_pending),
+    .walker_event_held (walker_event_held)
 );

@@ -16,6 +16,8 @@ rtl/if/ptg_walk_order_if.sv
 rtl/ptg_ram_sp.sv
 rtl/ptg_fifo.sv
 rtl/ptg_scope_lists_table.sv
+rtl/ptg_scope_lists_update.sv
+rtl/ptg_scope_lists_walk.sv
 rtl/ptg_scope_lists.sv
 rtl/ptg_kill.sv
 rtl/ptg_cancel_gen_marks.sv
@@ -25,6 +27,7 @@ rtl/chk/ptg_ram_sp_chk.sv
 rtl/chk/ptg_fifo_chk.sv
 rtl/chk/ptg_scope_lists_table_chk.sv
 rtl/chk/ptg_scope_lists_chk.sv
+rtl/chk/ptg_scope_lists_walk_chk.sv
 rtl/chk/ptg_kill_chk.sv
 rtl/chk/ptg_cancel_gen_marks_chk.sv
 rtl/chk/ptg_cancel_gen_visit_chk.sv

@@ -32,6 +32,7 @@ module tb_ptg_book_store_walk;
   logic         walk_ready;
   logic         walk_valid;
   order_entry_t walk_entry;
+  logic         walk_error;
 
   ptg_book_store #(
       .NUM_ORDERS(NUM_ORDERS)
@@ -58,7 +59,8 @@ module tb_ptg_book_store_walk;
       .walk_slot  (walk_slot),
       .walk_ready (walk_ready),
       .walk_valid (walk_valid),
-      .walk_entry (walk_entry)
+      .walk_entry (walk_entry),
+      .walk_error (walk_error)
   );
 
   initial begin
@@ -78,6 +80,10 @@ module tb_ptg_book_store_walk;
   int write_position[2];
   bit host_busy;
   order_entry_t model[NUM_ORDERS];
+  bit model_bad[NUM_ORDERS];
+  int bad_answers;
+  int injections;
+  int last_ram_write;
   int expected_cycle[$];
   int expected_slot[$];
 
@@ -119,6 +125,15 @@ module tb_ptg_book_store_walk;
             fail($sformatf("walker answer of slot %0d differs from the last write", expected_slot[0]
                  ));
           end
+          if (walk_error != model_bad[expected_slot[0]]) begin
+            fail($sformatf(
+                 "walker parity error %0b for slot %0d, expected %0b",
+                 walk_error,
+                 expected_slot[0],
+                 model_bad[expected_slot[0]]
+                 ));
+          end
+          if (walk_error) bad_answers++;
           void'(expected_cycle.pop_front());
           void'(expected_slot.pop_front());
         end
@@ -149,8 +164,24 @@ module tb_ptg_book_store_walk;
         walk_read = $urandom_range(99) < 80;
         walk_slot = pick_slot();
       end
+      // queued writes reach the RAM core a few cycles after they leave the queue
+      if (dut.queue_count != '0 || write) last_ram_write = cycle;
+
+      // Parity flips go to a stored word with no write queued or in flight and no read in
+      // flight, so that the model knows which answers must carry the error.
+      if (dut.queue_count == '0 && dut.walk_stage == '0 && !walk_read
+          && cycle - last_ram_write > 4 && $urandom_range(
+              99
+          ) < 40) begin
+        int target;
+        target = int'(pick_slot());
+        dut.u_ram.g_flop.mem[target][ORDER_WORD_WIDTH-1] ^= 1'b1;
+        model_bad[target] = !model_bad[target];
+        injections++;
+      end
       if (write) begin
         model[int'(write_slot)] = write_entry;
+        model_bad[int'(write_slot)] = 1'b0;
         if (expected_slot.size() != 0
             && expected_slot[expected_slot.size()-1] == int'(write_slot)) begin
           forwarded++;
@@ -171,6 +202,7 @@ module tb_ptg_book_store_walk;
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 50_000;
     void'($urandom(seed));
     foreach (model[slot]) model[slot] = '0;
+    foreach (model_bad[slot]) model_bad[slot] = 1'b0;
     read_percent = 50;
     order_position = -1;
     report_position = -1;
@@ -206,6 +238,8 @@ module tb_ptg_book_store_walk;
     $display("%0d walker answers, %0d with a write to the slot after the read", answers, forwarded);
     if (answers < cycle_limit / 20) fail("too few walker answers");
     if (forwarded < 100) fail("too few writes met a read in flight");
+    $display("%0d parity flips, %0d answers with bad parity", injections, bad_answers);
+    if (bad_answers < 10) fail("too few answers with bad parity");
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d failures)", failures);
     $finish;

@@ -205,16 +205,16 @@ module tb_ptg_cancel_gen;
   endfunction
 
   task automatic do_insert();
+    do_insert_to(pick_session(), pick_account());
+  endtask
+
+  task automatic do_insert_to(int session, int account);
     int slot;
-    int session;
-    int account;
     order_entry_t entry;
     if (free_slots.size() == 0) return;
     // recently freed slots are reused at once half of the time
     if ($urandom_range(1) == 0) slot = free_slots.pop_back();
     else slot = free_slots.pop_front();
-    session = pick_session();
-    account = pick_account();
     next_clordid++;
 
     entry = '0;
@@ -228,6 +228,7 @@ module tb_ptg_cancel_gen;
     entry.price = PRICE_WIDTH'($urandom);
     entry.open_notional = NOTIONAL_WIDTH'($urandom);
     model_entry[slot] = entry;
+    if (bad_entry.exists(slot)) bad_entry.delete(slot);
 
     slot_state[slot] = SlotLive;
     slot_order[slot] = next_clordid;
@@ -273,6 +274,7 @@ module tb_ptg_cancel_gen;
 
     // an order ending with a replace pending keeps its slot for a while
     model_entry[slot].live = 1'b0;
+    if (bad_entry.exists(slot)) bad_entry.delete(slot);
     if ($urandom_range(3) == 0) begin
       model_entry[slot].ended = 1'b1;
       slot_state[slot] = SlotEnded;
@@ -317,6 +319,7 @@ module tb_ptg_cancel_gen;
         ? int'(u_walker.current) : None;
     if (cursor != None) candidates.push_back(cursor);
     if (current != None) candidates.push_back(current);
+    if (walk_list.head_link.valid) candidates.push_back(int'(walk_list.head_link.slot));
     candidates.push_back(walked_next(cursor));
     candidates.push_back(walked_next(current));
     candidates.push_back(walked_next(walked_next(current)));
@@ -336,12 +339,35 @@ module tb_ptg_cancel_gen;
     return None;
   endfunction
 
+  // scripted book for the list shapes: queued inserts, or every live order removed
+  bit scripted;
+  bit remove_all;
+  int insert_session[$];
+  int insert_account[$];
+
+  task automatic drive_script();
+    if (insert_session.size() != 0 && free_slots.size() != 0) begin
+      do_insert_to(insert_session.pop_front(), insert_account.pop_front());
+    end else if (remove_all && live_slots.size() != 0) begin
+      do_remove(live_slots[$urandom_range(live_slots.size()-1)]);
+    end else if (ended_slots.size() != 0 && ended_due[0] <= cycle) begin
+      do_delete_ended();
+    end
+  endtask
+
   // one commit per cycle at most, two cycles apart
   task automatic drive_operation();
     bit want;
     int slot;
     list.insert = 1'b0;
     list.remove = 1'b0;
+    if (scripted) begin
+      if (cycle - last_operation >= 3) begin
+        last_operation = cycle;
+        drive_script();
+      end
+      return;
+    end
     if (!traffic_on || cycle - last_operation < 2) return;
     if (full_load) want = cycle - last_operation >= 3;
     else want = $urandom_range(99) < operation_percent;
@@ -381,12 +407,22 @@ module tb_ptg_cancel_gen;
   int store_answer_slot[$];
   int window_ready[6];
 
+  // order-store entries answered with bad parity, and those read so
+  bit bad_entry[int];
+  int bad_reads[int];
+
   task automatic drive_store();
     bit ready;
     walk_order.answer = 1'b0;
+    walk_order.entry_error = 1'b0;
     if (store_answer_cycle.size() != 0 && store_answer_cycle[0] == cycle) begin
       walk_order.answer = 1'b1;
-      walk_order.entry  = model_entry[store_answer_slot[0]];
+      walk_order.entry = model_entry[store_answer_slot[0]];
+      walk_order.entry_error = bad_entry.exists(store_answer_slot[0]);
+      if (walk_order.entry_error) begin
+        if (!bad_reads.exists(store_answer_slot[0])) bad_reads[store_answer_slot[0]] = 0;
+        bad_reads[store_answer_slot[0]]++;
+      end
       visit_cycle.push_back(cycle);
       visit_order.push_back(int'(walk_order.entry.clordid));
       visit_session.push_back(int'(walk_order.entry.session));
@@ -556,6 +592,8 @@ module tb_ptg_cancel_gen;
     pass_id = int'(walk_kill.pass_id);
     pass_start_cycle = cycle;
     pass_visits = 0;
+    pass_cancel_cycles.delete();
+    bad_words.delete();
     longest_gap = 0;
     passes++;
     if (u_lists.untrusted) scan_passes++;
@@ -649,6 +687,10 @@ module tb_ptg_cancel_gen;
     if (order_insert[clordid] > cycle || order_end[clordid] < pass_start_cycle) begin
       fail($sformatf("handed order %0d not live in the pass", clordid));
     end
+    if (bad_entry.exists(order_slot[clordid])) begin
+      fail($sformatf("cancel built from order %0d, whose entry has bad parity", clordid));
+    end
+    pass_cancel_cycles.push_back(cycle);
     if (!in_scope(clordid, pass_scope, pass_id)) begin
       fail($sformatf("handed order %0d is outside the pass scope", clordid));
     end
@@ -668,9 +710,12 @@ module tb_ptg_cancel_gen;
     foreach (pass_required[index]) begin
       int clordid;
       clordid = pass_required[index];
-      if (order_end[clordid] == Never
-          && (always_global || always_session[order_session[clordid]]
-              || always_account[order_account[clordid]])) begin
+      if (order_end[clordid] == Never && !bad_entry.exists(
+              order_slot[clordid]
+          ) && !bad_words.exists(
+              order_slot[clordid] / MarkBits
+          ) && (always_global || always_session[order_session[clordid]] ||
+                always_account[order_account[clordid]])) begin
         required_total++;
         if (!pass_handed.exists(clordid)) begin
           missing++;
@@ -684,6 +729,7 @@ module tb_ptg_cancel_gen;
       measured_cycles += cycle - pass_start_cycle;
       measured_visits += pass_visits;
     end
+    if (shape_measure) record_intervals();
     pass_running = 1'b0;
   endtask
 
@@ -694,13 +740,17 @@ module tb_ptg_cancel_gen;
   task automatic inject_ahead();
     int target;
     int ahead;
+    int taken;
     // far enough ahead that many orders are handed before the walk meets it
     target = u_walker.cursor.valid ? int'(u_walker.cursor.slot) : None;
     ahead  = $urandom_range(3, 400);
+    taken  = 0;
     for (int step = 0; step < ahead && walked_next(target) != None; step++) begin
       target = walked_next(target);
+      taken++;
     end
-    if (target == None) return;
+    // a short list leaves no orders to hand over before the error, so the attempt is repeated
+    if (target == None || taken < 3) return;
     if (u_walker.walk_account) begin
       u_lists.u_account_next.u_ram.g_flop.mem[target][LINK_WIDTH] ^= 1'b1;
     end else begin
@@ -709,18 +759,147 @@ module tb_ptg_cancel_gen;
     injected[target] = 1'b1;
   endtask
 
+  // words of the mark RAM given bad parity, and their events
+  localparam int MarkBits = NUM_ORDERS < 64 ? NUM_ORDERS : 64;
+  bit bad_words[int];
+  bit spoiled_words[int];
+  int store_events[int];
+  int mark_events[int];
+  int words_spoiled;
+
+  // inverts the stored parity of a word marked in this pass, ahead of the scan if one runs
+  task automatic spoil_mark_word(int lowest);
+    int words[$];
+    int word;
+    for (int index = lowest; index < NUM_ORDERS / MarkBits; index++) begin
+      if (u_walker.u_marks.dirty[index]) words.push_back(index);
+    end
+    if (words.size() == 0) return;
+    word = words[$urandom_range(words.size()-1)];
+    u_walker.u_marks.u_ram.g_flop.mem[word][MarkBits] ^= 1'b1;
+    bad_words[word] = 1'b1;
+    spoiled_words[word] = 1'b1;
+    words_spoiled++;
+  endtask
+
+  // order-store entries of live orders given bad parity
+  int entries_spoiled;
+
+  task automatic spoil_entry();
+    int slot;
+    if (live_slots.size() == 0) return;
+    slot = live_slots[$urandom_range(live_slots.size()-1)];
+    bad_entry[slot] = 1'b1;
+    entries_spoiled++;
+  endtask
+
   task automatic check_parity();
     if (!parity.event_valid) return;
-    parity_events++;
-    if (parity.table_id != TABLE_SCOPE_LIST) fail("parity event of another table");
-    if (!injected.exists(int'(parity.index))) begin
-      fail($sformatf("parity event of index %0d, which was not injected", parity.index));
-    end
+    case (parity.table_id)
+      TABLE_SCOPE_LIST: begin
+        parity_events++;
+        if (!injected.exists(int'(parity.index))) begin
+          fail($sformatf("parity event of index %0d, which was not injected", parity.index));
+        end
+      end
+      TABLE_ORDER_STORE: begin
+        if (!bad_reads.exists(int'(parity.index))) begin
+          fail($sformatf("order-store event of slot %0d, not read with bad parity", parity.index));
+        end
+        if (!store_events.exists(int'(parity.index))) store_events[int'(parity.index)] = 0;
+        store_events[int'(parity.index)]++;
+      end
+      TABLE_CANCEL_MARKS: begin
+        if (!spoiled_words.exists(int'(parity.index))) begin
+          fail($sformatf("mark event of word %0d, which was not injected", parity.index));
+        end
+        if (!mark_events.exists(int'(parity.index))) mark_events[int'(parity.index)] = 0;
+        mark_events[int'(parity.index)]++;
+      end
+      default: fail("parity event of another table");
+    endcase
   endtask
 
   // builder
+  // A paced builder takes cancel k of a pass no earlier than the first + 8k, as the egress does.
+  bit paced;
+
   task automatic drive_builder();
-    cancel.ready = $urandom_range(99) < builder_ready_percent;
+    if (paced) begin
+      cancel.ready = !pass_running || pass_cancel_cycles.size() == 0
+          || cycle >= pass_cancel_cycles[0] + CANCEL_INTERVAL * pass_cancel_cycles.size();
+    end else begin
+      cancel.ready = $urandom_range(99) < builder_ready_percent;
+    end
+  endtask
+
+  // cancel intervals of the passes of one list shape
+  int pass_cancel_cycles[$];
+  bit shape_measure;
+  int shape_passes;
+  int shape_cancels;
+  int shape_intervals;
+  int shape_span;
+  int shape_longest;
+  int shape_late;
+  int shape_worst_late;
+
+  int shape_first;
+  int shape_last;
+
+  task automatic record_intervals();
+    int count;
+    count = pass_cancel_cycles.size();
+    if (count != 0 && shape_cancels == 0) shape_first = pass_cancel_cycles[0];
+    if (count != 0) shape_last = pass_cancel_cycles[count-1];
+    shape_passes++;
+    shape_cancels += count;
+    for (int index = 0; index < count; index++) begin
+      int late;
+      late = pass_cancel_cycles[index] - pass_cancel_cycles[0] - CANCEL_INTERVAL * index;
+      if (late > 0) shape_late++;
+      if (late > shape_worst_late) shape_worst_late = late;
+      if (index != 0) begin
+        shape_intervals++;
+        if (pass_cancel_cycles[index] - pass_cancel_cycles[index-1] > shape_longest) begin
+          shape_longest = pass_cancel_cycles[index] - pass_cancel_cycles[index-1];
+        end
+      end
+    end
+    if (count > 1) shape_span += pass_cancel_cycles[count-1] - pass_cancel_cycles[0];
+  endtask
+
+  task automatic shape_clear();
+    shape_passes = 0;
+    shape_cancels = 0;
+    shape_intervals = 0;
+    shape_span = 0;
+    shape_longest = 0;
+    shape_late = 0;
+    shape_worst_late = 0;
+  endtask
+
+  // Reports the shape and fails it when a cancel came later than the first + 8k or when fewer
+  // than the expected cancels were built.
+  task automatic shape_report(string name, int expected, bit required);
+    int hundredths;
+    hundredths = shape_intervals == 0 ? 0 : 100 * shape_span / shape_intervals;
+    $display("shape %s: %0d passes, %0d cancels, %0d.%02d cycles per cancel over %0d intervals",
+             name, shape_passes, shape_cancels, hundredths / 100, hundredths % 100,
+             shape_intervals);
+    $display("shape %s: longest interval %0d, %0d cancels late (worst %0d cycles)", name,
+             shape_longest, shape_late, shape_worst_late);
+    if (shape_passes > 1 && shape_cancels > 1) begin
+      hundredths = 100 * (shape_last - shape_first) / (shape_cancels - 1);
+      $display("shape %s: %0d.%02d cycles per cancel across the passes", name, hundredths / 100,
+               hundredths % 100);
+    end
+    if (shape_cancels < expected) begin
+      fail($sformatf("shape %s: %0d cancels, %0d expected", name, shape_cancels, expected));
+    end
+    if (shape_late != 0 && required) begin
+      fail($sformatf("shape %s: %0d cancels later than the first + 8k", name, shape_late));
+    end
   endtask
 
   always @(negedge clk) begin
@@ -852,6 +1031,110 @@ module tb_ptg_cancel_gen;
     write_kill(scope, id, $urandom_range(99) < 75, $urandom_range(99) < 85);
   endtask
 
+  // list shapes
+  task automatic wait_script();
+    int start;
+    start = cycle;
+    while ((insert_session.size() != 0 || (remove_all && live_slots.size() != 0)
+            || ended_slots.size() != 0) && cycle - start < 100 * NUM_ORDERS) begin
+      @(negedge clk);
+    end
+    if (cycle - start >= 100 * NUM_ORDERS) fail("scripted book not reached");
+  endtask
+
+  task automatic empty_book();
+    remove_all = 1'b1;
+    wait_script();
+    remove_all = 1'b0;
+  endtask
+
+  task automatic place(int session, int account);
+    insert_session.push_back(session);
+    insert_account.push_back(account);
+  endtask
+
+  task automatic measure_pass(string name, int scope, int id, int expected, bit required);
+    shape_clear();
+    shape_measure = 1'b1;
+    kill_and_wait(scope, id);
+    shape_measure = 1'b0;
+    shape_report(name, expected, required);
+  endtask
+
+  task automatic fill_book();
+    while (free_slots.size() != 0 || ended_slots.size() != 0) begin
+      for (int count = free_slots.size(); count > 0; count--) begin
+        place($urandom_range(NUM_SESSIONS - 1), $urandom_range(account_count - 1));
+      end
+      wait_script();
+    end
+  endtask
+
+  // a bad next link in a live order of the session, met by the next walk of that session
+  task automatic break_session_list(int session);
+    int slot;
+    slot = session_head[session];
+    for (int step = 0; step < 10 && session_next[slot] != None; step++) slot = session_next[slot];
+    u_lists.u_session_next.u_ram.g_flop.mem[slot][LINK_WIDTH] ^= 1'b1;
+    injected[slot] = 1'b1;
+  endtask
+
+  task automatic run_shapes(bit scan_scope);
+    scripted = 1'b1;
+    full_load = 1'b1;
+    paced = 1'b1;
+
+    empty_book();
+    for (int session = 0; session < NUM_SESSIONS; session++) begin
+      place(session, $urandom_range(account_count - 1));
+    end
+    wait_script();
+    measure_pass("global, 64 sessions of one order", int'(KILL_GLOBAL), 0, NUM_SESSIONS, 1'b1);
+
+    empty_book();
+    for (int session = 0; session < NUM_SESSIONS; session++) place(session, 9);
+    wait_script();
+    measure_pass("account, one order in each of 64 sessions", int'(KILL_ACCOUNT), 9, NUM_SESSIONS,
+                 1'b1);
+
+    empty_book();
+    for (int account = 0; account < NUM_SESSIONS; account++) place(account, account);
+    wait_script();
+    shape_clear();
+    shape_measure = 1'b1;
+    for (int account = 0; account < NUM_SESSIONS; account++) begin
+      write_kill(int'(KILL_ACCOUNT), account, 1'b1, 1'b1);
+    end
+    wait_cycles(10);
+    wait_idle(DrainLimit);
+    shape_measure = 1'b0;
+    for (int account = 0; account < NUM_SESSIONS; account++) begin
+      write_kill(int'(KILL_ACCOUNT), account, 1'b0, 1'b0);
+    end
+    wait_idle(DrainLimit);
+    shape_report("account passes, 64 accounts of one order", NUM_SESSIONS, 1'b1);
+
+    empty_book();
+    fill_book();
+    $display("cycle %0d: full book of %0d orders", cycle, live_slots.size());
+    measure_pass("session 7, full book", int'(KILL_SESSION), 7, NUM_ORDERS / NUM_SESSIONS / 2,
+                 1'b1);
+    measure_pass("account 3, full book", int'(KILL_ACCOUNT), 3, NUM_ORDERS / account_count / 2,
+                 1'b1);
+    measure_pass("global, full book", int'(KILL_GLOBAL), 0, NUM_ORDERS, 1'b1);
+
+    break_session_list(5);
+    measure_pass("session 5, full book, walk then scan", int'(KILL_SESSION), 5,
+                 NUM_ORDERS / NUM_SESSIONS / 2, scan_scope);
+    if (!u_lists.untrusted) fail("lists trusted after the link error");
+    measure_pass("global scan, full book", int'(KILL_GLOBAL), 0, NUM_ORDERS, 1'b1);
+    measure_pass("account 3 scan, full book", int'(KILL_ACCOUNT), 3, NUM_ORDERS / account_count / 2,
+                 scan_scope);
+
+    paced = 1'b0;
+    scripted = 1'b0;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("live=%d", live_target)) live_target = NUM_ORDERS * 3 / 4;
@@ -887,6 +1170,7 @@ module tb_ptg_cancel_gen;
     walk_order.ready = 1'b0;
     walk_order.answer = 1'b0;
     walk_order.entry = '0;
+    walk_order.entry_error = 1'b0;
     cancel.ready = 1'b0;
     kill_host.write = 1'b0;
     kill_host.write_data = '0;
@@ -907,6 +1191,15 @@ module tb_ptg_cancel_gen;
       if (!ctrl.init_done) fail("lists init did not end");
     end
 
+    if ($test$plusargs("shapes")) run_shapes($test$plusargs("scan_scope"));
+    else run_random();
+
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d failures)", failures);
+    $finish;
+  end
+
+  task automatic run_random();
     // fill the lists
     traffic_on = 1'b1;
     fill(live_target);
@@ -932,6 +1225,7 @@ module tb_ptg_cancel_gen;
       int saved_target;
       int start;
       int span;
+      int sparse_live;
       saved_target = live_target;
       for (int band = 0; band < SparseSessions; band++) begin
         int session;
@@ -948,12 +1242,15 @@ module tb_ptg_cancel_gen;
       if (outside_slot() != None) fail("orders left outside the sparse sessions");
       $display("cycle %0d: %0d live orders in sessions %p", cycle, live_slots.size(),
                sparse_sessions);
+      sparse_live = live_slots.size();
       kill_and_wait(int'(KILL_GLOBAL), 0);
       span = last_visit_cycle - first_visit_cycle;
       $display("cycle %0d: sparse global pass, %0d visits in %0d cycles, longest gap %0d cycles",
                cycle, pass_visits, span, longest_gap);
-      if (pass_visits < SparseOrders / 2) fail("too few visits in the sparse pass");
-      else if (span > VisitIntervalLimit * (pass_visits - 1)) begin
+      // removals go on while the outer sessions empty, so the book can end below its target
+      if (sparse_live < 8 || pass_visits < sparse_live / 2) begin
+        fail($sformatf("%0d visits in the sparse pass over %0d orders", pass_visits, sparse_live));
+      end else if (span > VisitIntervalLimit * (pass_visits - 1)) begin
         fail($sformatf("sparse visit interval above %0d cycles", VisitIntervalLimit));
       end
       sparse_sessions.delete();
@@ -973,7 +1270,11 @@ module tb_ptg_cancel_gen;
     for (int round = 0; round < random_rounds; round++) begin
       random_kill();
       if ($urandom_range(1) == 0) random_kill();
+      if ($urandom_range(3) == 0) spoil_entry();
       wait_cycles($urandom_range(3, 3000));
+      if (pass_running && int'(u_walker.pass_state) == 1 && $urandom_range(1) == 0) begin
+        spoil_mark_word(0);
+      end
       if (live_slots.size() < live_target / 3) fill(live_target / 2);
     end
     toggle_kills = 1'b0;
@@ -1006,6 +1307,16 @@ module tb_ptg_cancel_gen;
         end
       end
       inject_ahead();
+      begin
+        int start;
+        start = cycle;
+        while (pass_running && int'(u_walker.pass_state) != 3 && cycle - start < 200_000) begin
+          @(negedge clk);
+        end
+        if (pass_running && int'(u_walker.pass_state) == 3) begin
+          spoil_mark_word(int'(u_walker.scan_slot) / MarkBits + 1);
+        end
+      end
       wait_idle(DrainLimit);
       write_kill(scope, id, 1'b0, 1'b0);
       wait_cycles(10);
@@ -1044,13 +1355,35 @@ module tb_ptg_cancel_gen;
     if (aimed_deletes < 100 || cursor_deletes < 10) fail("too few deletes at the walker");
     if (clears_in_pass == 0) fail("no kill cleared during a pass");
     if (scan_switches == 0 || marked_skips == 0) fail("no walk switched to a scan with marks");
+    begin
+      int reads;
+      int events;
+      reads  = 0;
+      events = 0;
+      foreach (bad_reads[slot]) begin
+        reads += bad_reads[slot];
+        if (!store_events.exists(slot) || store_events[slot] != bad_reads[slot]) begin
+          fail($sformatf(
+               "slot %0d read %0d times with bad parity, %0d events",
+               slot,
+               bad_reads[slot],
+               store_events.exists(
+                   slot
+               ) ? store_events[slot] : 0
+               ));
+        end
+      end
+      foreach (mark_events[word]) events += mark_events[word];
+      $display(
+          "%0d entries spoiled, read %0d times with bad parity; %0d mark words spoiled, %0d events",
+          entries_spoiled, reads, words_spoiled, events);
+      if (reads == 0) fail("no order-store entry was read with bad parity");
+      if (events == 0) fail("no mark word with bad parity was read");
+    end
     if (measured_visits != 0) begin
       $display("visit interval %0d.%02d cycles over %0d visits", measured_cycles / measured_visits,
                (100 * measured_cycles / measured_visits) % 100, measured_visits);
     end
-    if (failures == 0) $display("TEST PASSED");
-    else $display("TEST FAILED (%0d failures)", failures);
-    $finish;
-  end
+  endtask
 
 endmodule

@@ -50,7 +50,7 @@ module tb_ptg_scope_lists;
   ptg_ctrl_if ctrl ();
   ptg_walk_list_if walk ();
 
-  // no walker here
+  // no list walk here, only walker parity events and head requests
   assign walk.read = 1'b0;
   assign walk.read_head = 1'b0;
   assign walk.read_account = 1'b0;
@@ -586,16 +586,78 @@ module tb_ptg_scope_lists;
     table_access.index   = TABLE_INDEX_WIDTH'(host_index);
   endtask
 
+  // Walker parity events, offered now and then and held until taken. They keep their own order
+  // and wait behind list events.
+  int walker_events_sent;
+  int walker_events_seen;
+  int walker_expected_table[$];
+  int walker_expected_index[$];
+  int walker_expected_cycle[$];
+
+  bit walker_taken;
+
+  task automatic walker_event_take();
+    if (walk.parity_event && walk.parity_ready) begin
+      walker_expected_table.push_back(int'(walk.parity_table));
+      walker_expected_index.push_back(int'(walk.parity_index));
+      walker_expected_cycle.push_back(cycle);
+      walker_events_sent++;
+      walker_taken = 1'b1;
+    end
+  endtask
+
+  task automatic walker_event_drive();
+    if (walker_taken) begin
+      walk.parity_event = 1'b0;
+      walker_taken = 1'b0;
+    end
+    if (!walk.parity_event && $urandom_range(999) < 3) begin
+      walk.parity_event = 1'b1;
+      walk.parity_table = $urandom_range(1) == 0 ? TABLE_ORDER_STORE : TABLE_CANCEL_MARKS;
+      walk.parity_index = TABLE_INDEX_WIDTH'($urandom_range(NUM_ORDERS - 1));
+    end
+    walk.head_session = SESSION_WIDTH'($urandom_range(NUM_SESSIONS - 1));
+  endtask
+
+  task automatic walker_event_observe();
+    walker_events_seen++;
+    if (walker_expected_table.size() == 0) begin
+      fail($sformatf("walker event of table %0d not sent", parity.table_id));
+      return;
+    end
+    if (int'(parity.table_id) != walker_expected_table[0]
+        || int'(parity.index) != walker_expected_index[0]) begin
+      fail($sformatf(
+           "walker event %0d/%0d, expected %0d/%0d",
+           parity.table_id,
+           parity.index,
+           walker_expected_table[0],
+           walker_expected_index[0]
+           ));
+    end
+    void'(walker_expected_table.pop_front());
+    void'(walker_expected_index.pop_front());
+    void'(walker_expected_cycle.pop_front());
+  endtask
+
   // parity events
   task automatic event_observe();
     expected_event_t expected;
     if (dut.untrusted && events_seen == 0 && !parity.event_valid) begin
       fail("lists untrusted without a parity event");
     end
+    if (walker_expected_cycle.size() != 0 && cycle - walker_expected_cycle[0] > EventLimit) begin
+      fail("walker event not logged in time");
+      void'(walker_expected_table.pop_front());
+      void'(walker_expected_index.pop_front());
+      void'(walker_expected_cycle.pop_front());
+    end
     if (!parity.event_valid) return;
+    if (parity.table_id != TABLE_SCOPE_LIST) begin
+      walker_event_observe();
+      return;
+    end
     events_seen++;
-    if (parity.table_id != TABLE_SCOPE_LIST)
-      fail($sformatf("parity event for table %0d", parity.table_id));
     if (expected_events.size() == 0) begin
       fail($sformatf("unexpected parity event, index %0d", parity.index));
       return;
@@ -640,6 +702,7 @@ module tb_ptg_scope_lists;
 
   always @(posedge clk) begin
     if (running) begin
+      walker_event_take();
       event_observe();
       host_observe();
       history_peak();
@@ -652,6 +715,7 @@ module tb_ptg_scope_lists;
     if (running) begin
       host_drive();
       traffic_cycle();
+      walker_event_drive();
     end
   end
 
@@ -971,6 +1035,11 @@ module tb_ptg_scope_lists;
     table_access.index = '0;
     table_access.write_data = '0;
     ctrl.init_start = 1'b0;
+    walk.head_session = '0;
+    walk.parity_event = 1'b0;
+    walk.parity_table = TABLE_ORDER_STORE;
+    walk.parity_index = '0;
+    walker_taken = 1'b0;
 
     // reset and init sweep
     rst_n = 1'b0;
@@ -1014,6 +1083,9 @@ module tb_ptg_scope_lists;
     if (neighbour_removes == 0) fail("no removal of a neighbour 2 cycles after a removal");
     if (host_reads == 0) fail("no host read");
     if (events_seen < 3 * injection_rounds) fail($sformatf("only %0d parity events", events_seen));
+    if (walker_events_seen != walker_events_sent || walker_events_sent < 10) begin
+      fail($sformatf("%0d walker events sent, %0d logged", walker_events_sent, walker_events_seen));
+    end
 
     $display("lists: %0d cycles, %0d operations (%0d inserts, %0d removes), %0d 2 cycles apart",
              cycle, operations, inserts, removes, spacing_two);
@@ -1023,6 +1095,7 @@ module tb_ptg_scope_lists;
     $display("lists: %0d host reads, longest %0d cycles, %0d words inverted, %0d parity events",
              host_reads, host_longest, injected, events_seen);
     $display("lists: at most %0d writes held in one table history", history_most);
+    $display("lists: %0d walker events logged", walker_events_seen);
     if (failures != 0) begin
       $display("%0d errors", failures);
       $display("TEST FAILED");

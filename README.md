@@ -106,6 +106,7 @@ with ideal clocks. None of the three is part of CI.
 | Return to exact latency after an egress stall of 1, 7 or 40 cycles under full load | every later message at 32 | first exact message 65 to 69 cycles after the stall ends, every later one exact | `make test` (`gate_latency_recovery`) |
 | BOOK_FULL rejects among 65,536 new orders with random keys, default sizes | | 0 of 65,536, every verdict equal to the model | `make book-full` (`gate_book_full`) |
 | Cancel interval of a mass-cancel pass at default sizes, 48-byte orders back to back on the other sessions (all rejected with `KILLED`), reports at full rate | one cancel every 8 cycles | 8.000 cycles mean, 8 minimum and maximum, over 1,024 intervals of a session pass and 2,345 of a global pass, every cancel at exactly the first cancel + 8k | `make test` (`gate_cancel_rate`) |
+| Cancel interval of the walker alone, with the builder taking cancel k at the first + 8k and the order store free two cycles in six: a global pass over 64 sessions of one order, an account pass with one order in each session, session, account and global passes over a full book of 4,096 orders, and a global scan of that book after a list parity error | one cancel every 8 cycles | 8.00 cycles mean and 8 longest in every shape, no cancel later than the first + 8k | `make test` (`cancel_gen_shapes`) |
 | Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +439.9 ps, 0 of 197,078 endpoints failing, 0 slew or capacitance violations (1,037,205 cells, 1,008 macros) | `make synth`, `make sta` |
 | Planted RTL faults caught | all drawn rows | 28 of 28 must-kill rows: 17 in the stateless units, 6 in exposure, position and scope lists, 4 in the book, 1 in the kill unit; 2 book rows waived | `make mutants` |
@@ -130,13 +131,12 @@ egress equals the ingress minus rejects plus generated cancels.
 - A report that stops in mid-message and never ends holds the report-side shadow hold, and with it
   `TABLE_BUSY` of a banked write, until its `tlast` arrives (review case T8). A limit on report
   gaps would end it.
-- The walker does not check the parity of the order-store entries it reads. A parity error in the
-  walker's own record of cancelled slots reads as "none cancelled", so a scan after a list parity
-  error can cancel such an order twice in one pass, and the error is not logged.
-- A global pass over sessions that each hold one live order takes about 10 cycles per visit (a head
-  read and a next read), so over 64 such sessions it falls about 128 cycles behind its 8-cycle
-  clock. Pass requests of nearby writes are released together, so a request can wait for later
-  writes, and a scope can get one redundant pass.
+- After a list parity error, a session or account pass scans every order-store slot at one slot per
+  free order-store cycle, so when few slots hold orders of its scope it falls behind its 8-cycle
+  clock (25 to 220 cycles per cancel over a full book in `cancel_gen_scan_scope`, review case W4).
+  A global scan of a full book keeps the rate.
+- Pass requests of nearby writes are released together, so a request can wait for later writes,
+  and a scope can get one redundant pass.
 - During a pass the ingress slows to what the egress and the audit stream leave (about one
   48-byte message in 13 cycles at full load), and a cancel image of 57 bytes or more holds
   released messages back until the pass ends, as the specification states.
