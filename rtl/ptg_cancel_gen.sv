@@ -47,11 +47,10 @@ module ptg_cancel_gen
   end
 
   typedef enum logic [2:0] {
-    PASS_IDLE,
-    PASS_WALK,
-    PASS_DRAIN,
-    PASS_SCAN,
-    PASS_FINISH
+    PASS_IDLE   = 3'd0,
+    PASS_WALK   = 3'd1,
+    PASS_SCAN   = 3'd3,
+    PASS_FINISH = 3'd4
   } pass_state_e;
 
   typedef enum logic {
@@ -101,14 +100,9 @@ module ptg_cancel_gen
         end
         PASS_WALK: begin
           if (switch_to_scan) begin
-            pass_state <= PASS_DRAIN;
+            pass_state <= PASS_SCAN;
           end else if (walk_done) begin
             pass_state <= PASS_FINISH;
-          end
-        end
-        PASS_DRAIN: begin
-          if (visit_count == '0 && marks_idle) begin
-            pass_state <= PASS_SCAN;
           end
         end
         PASS_SCAN: begin
@@ -330,19 +324,31 @@ module ptg_cancel_gen
     end
   end
 
+  // visit signals
+  logic                         visit_push;
+  slot_t                        visit_slot;
+  logic                         mark;
+  slot_t                        mark_slot;
+  logic                         mark_space;
+  logic                         handed;
+  logic                         visit_parity_event;
+  slot_t                        visit_parity_slot;
+  logic                         marks_parity_event;
+  logic  [ MARK_WORD_WIDTH-1:0] marks_parity_word;
+
   // scan of every slot, skipping slots already handed over by the walk of this pass
-  logic                        scan_marked_pass;
-  logic [SLOT_ADDRESS_WIDTH:0] scan_slot;
-  logic                        scan_marks_valid;
-  logic [       MARK_BITS-1:0] scan_marks;
-  logic                        scan_marks_wait;
-  logic                        scan_read;
-  logic [ MARK_WORD_WIDTH-1:0] scan_word;
-  logic                        scan_answer;
-  logic [       MARK_BITS-1:0] scan_answer_marks;
-  logic                        scan_step;
-  logic                        scan_push;
-  logic [  MARK_BIT_WIDTH-1:0] scan_bit;
+  logic                         scan_marked_pass;
+  logic  [SLOT_ADDRESS_WIDTH:0] scan_slot;
+  logic                         scan_marks_valid;
+  logic  [       MARK_BITS-1:0] scan_marks;
+  logic                         scan_marks_wait;
+  logic                         scan_read;
+  logic  [ MARK_WORD_WIDTH-1:0] scan_word;
+  logic                         scan_answer;
+  logic  [       MARK_BITS-1:0] scan_answer_marks;
+  logic                         scan_step;
+  logic                         scan_push;
+  logic  [  MARK_BIT_WIDTH-1:0] scan_bit;
 
   assign scan_bit = scan_slot[MARK_BIT_WIDTH-1:0];
   if (MARK_WORDS > 1) begin : g_scan_word
@@ -351,10 +357,35 @@ module ptg_cancel_gen
     assign scan_word = '0;
   end
 
+  // The scan starts while the walked orders still wait in the visit queue. Such an order is
+  // skipped by the probe of the queue, and one handed after the read of its mark word by the
+  // overlay of that word.
+  logic                      mark_in_scan_word;
+  logic [MARK_BIT_WIDTH-1:0] mark_bit;
+  logic [     MARK_BITS-1:0] mark_overlay;
+  logic [     MARK_BITS-1:0] mark_now;
+  logic                      walk_pending;
+
+  assign mark_bit = mark_slot[MARK_BIT_WIDTH-1:0];
+  if (MARK_WORDS > 1) begin : g_mark_word
+    assign mark_in_scan_word = mark && mark_slot[MARK_BIT_WIDTH+:MARK_WORD_WIDTH] == scan_word;
+  end else begin : g_one_mark_word
+    assign mark_in_scan_word = mark;
+  end
+  assign mark_now = mark_in_scan_word ? MARK_BITS'(1) << mark_bit : '0;
+
+  always_ff @(posedge clk) begin
+    if (take || scan_read) begin
+      mark_overlay <= mark_now;
+    end else begin
+      mark_overlay <= mark_overlay | mark_now;
+    end
+  end
+
   assign scan_read = pass_state == PASS_SCAN && !scan_marks_valid && !scan_marks_wait
       && scan_marked_pass && marks_idle;
   assign scan_step = pass_state == PASS_SCAN && scan_marks_valid && visit_space;
-  assign scan_push = scan_step && !scan_marks[scan_bit];
+  assign scan_push = scan_step && !scan_marks[scan_bit] && !mark_overlay[scan_bit] && !walk_pending;
   assign scan_done = scan_step && scan_slot[SLOT_ADDRESS_WIDTH-1:0] == '1;
 
   always_ff @(posedge clk) begin
@@ -391,17 +422,6 @@ module ptg_cancel_gen
   end
 
   // visits
-  logic visit_push;
-  slot_t visit_slot;
-  logic mark;
-  slot_t mark_slot;
-  logic mark_space;
-  logic handed;
-  logic visit_parity_event;
-  slot_t visit_parity_slot;
-  logic marks_parity_event;
-  logic [MARK_WORD_WIDTH-1:0] marks_parity_word;
-
   assign visit_push = (issue && !request_head) || scan_push;
   assign visit_slot = scan_push ? slot_t'(scan_slot[SLOT_ADDRESS_WIDTH-1:0]) : cursor.slot;
 
@@ -410,12 +430,15 @@ module ptg_cancel_gen
   ) u_visit (
       .clk          (clk),
       .rst_n        (rst_n),
+      .pass_start   (take),
       .scope        (scope),
       .scope_id     (scope_id),
       .push         (visit_push),
       .push_slot    (visit_slot),
       .push_walk    (!scan_push),
       .count        (visit_count),
+      .probe_slot   (slot_t'(scan_slot[SLOT_ADDRESS_WIDTH-1:0])),
+      .probe_walked (walk_pending),
       .remove       (list.remove),
       .remove_slot  (list.remove_slot),
       .store        (store),

@@ -7,7 +7,8 @@ module ptg_cancel_gen_visit
     input logic clk,
     input logic rst_n,
 
-    // scope of the running pass
+    // scope of the running pass, and its start
+    input logic                               pass_start,
     input kill_scope_e                        scope,
     input logic        [ACCOUNT_ID_WIDTH-1:0] scope_id,
 
@@ -16,6 +17,10 @@ module ptg_cancel_gen_visit
     input  slot_t                   push_slot,
     input  logic                    push_walk,
     output logic  [COUNT_WIDTH-1:0] count,
+
+    // a walked slot still waiting in the queue
+    input  slot_t probe_slot,
+    output logic  probe_walked,
 
     // unlinks in commit order
     input logic  remove,
@@ -86,6 +91,17 @@ module ptg_cancel_gen_visit
   assign tail_entry   = tail[POINTER_WIDTH-1:0];
   assign count        = tail - head;
 
+  always_comb begin
+    probe_walked = 1'b0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      logic [POINTER_WIDTH-1:0] offset;
+      offset = POINTER_WIDTH'(entry) - head_entry;
+      if (COUNT_WIDTH'(offset) < count && items[entry].walk && items[entry].slot == probe_slot) begin
+        probe_walked = 1'b1;
+      end
+    end
+  end
+
   // order-store reads in push order
   logic store_issue;
 
@@ -127,7 +143,33 @@ module ptg_cancel_gen_visit
   assign head_decided = head != tail && head_item.answered && head_item.age >= DECIDE_AGE;
   assign head_keep = !head_item.dead && head_item.usable && head_item.killed;
 
-  assign cancel.valid = head_decided && head_keep && (!head_item.walk || mark_space);
+  // The first cancel of a pass starts its 8-cycle clock, so it waits one interval after its
+  // decision to give the later visits a margin against the order-store read jitter.
+  localparam int FIRST_HOLD = 8;
+  localparam int HOLD_WIDTH = $clog2(FIRST_HOLD + 1);
+
+  logic                  first_pending;
+  logic [HOLD_WIDTH-1:0] first_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_pending <= 1'b0;
+      first_hold    <= '0;
+    end else if (pass_start) begin
+      first_pending <= 1'b1;
+      first_hold    <= HOLD_WIDTH'(FIRST_HOLD);
+    end else begin
+      if (handed) begin
+        first_pending <= 1'b0;
+      end
+      if (first_pending && head_decided && head_keep && first_hold != '0) begin
+        first_hold <= first_hold - 1'b1;
+      end
+    end
+  end
+
+  assign cancel.valid = head_decided && head_keep && (!head_item.walk || mark_space)
+      && (!first_pending || first_hold == '0);
   assign cancel.order = entries[head_entry];
   assign handed = cancel.valid && cancel.ready;
   assign pop = head_decided && (head_keep ? handed : !head_item.bad || parity_ready);

@@ -927,6 +927,11 @@ module tb_ptg_cancel_gen;
         last_visit_cycle = cycle;
         pass_visits++;
       end
+      // session heads come from the prefetch, so a session list head is read only after bad parity
+      if (walk_list.read && walk_list.ready && walk_list.read_head && !walk_list.read_account) begin
+        if (!head_spoiled) fail("session head read through the list port");
+        head_reads++;
+      end
       if (cancel.valid && cancel.ready) begin
         if (!pass_running) fail("order handed outside a pass");
         else check_handed(cancel.order);
@@ -938,7 +943,7 @@ module tb_ptg_cancel_gen;
       end
       check_parity();
       check_pending();
-      if (int'(u_walker.pass_state) == 2 && previous_pass_state == 1) scan_switches++;
+      if (int'(u_walker.pass_state) == 3 && previous_pass_state == 1) scan_switches++;
       previous_pass_state = int'(u_walker.pass_state);
       if (u_walker.scan_step && !u_walker.scan_push) marked_skips++;
     end
@@ -1070,13 +1075,14 @@ module tb_ptg_cancel_gen;
     end
   endtask
 
-  // a bad next link in a live order of the session, met by the next walk of that session
-  task automatic break_session_list(int session);
-    int slot;
-    slot = session_head[session];
-    for (int step = 0; step < 10 && session_next[slot] != None; step++) slot = session_next[slot];
-    u_lists.u_session_next.u_ram.g_flop.mem[slot][LINK_WIDTH] ^= 1'b1;
-    injected[slot] = 1'b1;
+  // a session head with bad parity, which the walker must read through the list port
+  bit head_spoiled;
+  int head_reads;
+
+  task automatic spoil_session_head(int session);
+    u_lists.session_head_word[session][LINK_WIDTH] ^= 1'b1;
+    injected[NUM_ORDERS+session] = 1'b1;
+    head_spoiled = 1'b1;
   endtask
 
   task automatic run_shapes(bit scan_scope);
@@ -1123,14 +1129,17 @@ module tb_ptg_cancel_gen;
                  1'b1);
     measure_pass("global, full book", int'(KILL_GLOBAL), 0, NUM_ORDERS, 1'b1);
 
-    break_session_list(5);
-    measure_pass("session 5, full book, walk then scan", int'(KILL_SESSION), 5,
-                 NUM_ORDERS / NUM_SESSIONS / 2, scan_scope);
-    if (!u_lists.untrusted) fail("lists trusted after the link error");
+    spoil_session_head(20);
+    measure_pass("global, full book, bad head of session 20, walk then scan", int'(KILL_GLOBAL), 0,
+                 NUM_ORDERS, 1'b1);
+    if (!u_lists.untrusted) fail("lists trusted after the head error");
     measure_pass("global scan, full book", int'(KILL_GLOBAL), 0, NUM_ORDERS, 1'b1);
+    measure_pass("session 5 scan, full book", int'(KILL_SESSION), 5, NUM_ORDERS / NUM_SESSIONS / 2,
+                 scan_scope);
     measure_pass("account 3 scan, full book", int'(KILL_ACCOUNT), 3, NUM_ORDERS / account_count / 2,
                  scan_scope);
 
+    if (head_reads != 1) fail($sformatf("%0d session head reads, one expected", head_reads));
     paced = 1'b0;
     scripted = 1'b0;
   endtask
@@ -1240,6 +1249,11 @@ module tb_ptg_cancel_gen;
         @(negedge clk);
       end
       if (outside_slot() != None) fail("orders left outside the sparse sessions");
+      // the removals that emptied the other sessions can leave the book small, so it grows again
+      start = cycle;
+      while (live_slots.size() < SparseOrders / 2 && cycle - start < 40 * SparseOrders) begin
+        @(negedge clk);
+      end
       $display("cycle %0d: %0d live orders in sessions %p", cycle, live_slots.size(),
                sparse_sessions);
       sparse_live = live_slots.size();
