@@ -380,7 +380,8 @@ cases, in the same form.
        read (five cycles) whatever the shape of the lists.
      - ``cancel_gen_shapes`` (a builder that takes cancel k at the first + 8k, no cancel late, over
        64 sessions of one order, an account with one order in each session, session, account and
-       global passes over a full book, and the scan of a full book after a list parity error).
+       global passes over a full book, a global pass that meets a bad session head and goes on as a
+       scan, and the scan of a full book after a list parity error).
    * - W2
      - The walker reads an order-store entry with bad parity, builds a cancel from its data and
        logs nothing.
@@ -395,7 +396,8 @@ cases, in the same form.
        list parity error cancels again the orders the walk has cancelled, and nothing is logged.
      - high
      - A mark word with bad parity counts as all marked, is written back so, and is a parity event
-       of table 15 with the word number as index.
+       of table 15 with the word number as index. The scan also skips the walked orders still in
+       the visit queue and those marked after its read of their word.
      - ``cancel_gen_1`` to ``cancel_gen_3`` and ``cancel_gen_wide`` (mark words spoiled during
        walks and ahead of the scan, no order handed twice in a pass, one event per bad read).
    * - W4

@@ -276,11 +276,18 @@ error and switches the pass to the scan.
 The lists unit applies every unlink of the cycle to the walker's cursor, to its prefetched head and
 to the slot it has read as next, so a delete under the cursor advances it. An order is handed to
 the builder when it is live, belongs to the scope and its session, account or the global kill is
-set in the register view at its visit. A parity error in a link or head read switches the pass to a
-scan of every order-store slot. The walker records the slots it has handed over in a RAM of marks
-(64 slots a word with parity), so the scan skips orders already cancelled in the same pass. The
-scan reads one slot per free order-store cycle, so its interval depends on how densely the live
-orders of the scope fill the order store (see the design review).
+set in the register view at its visit. The first cancel of a pass is handed eight cycles after its
+decision, because it starts the pass's 8-cycle clock and the later visits then have one interval
+of margin against the wait for a free order-store cycle.
+
+A parity error in a link or head read switches the pass to a scan of every order-store slot. The
+walker records the slots it has handed over in a RAM of marks (64 slots a word with parity), so the
+scan skips orders already cancelled in the same pass. The scan starts at once, while walked orders
+still wait in the visit queue for the builder, so the pass keeps its clock across the switch. A
+slot that is still in the queue as a walked order is skipped, and a walked order handed after its
+mark word was read is added to an overlay of that word. A mark read waits until the queue of marks
+is written. The scan reads one slot per free order-store cycle, so its interval depends on how
+densely the live orders of the scope fill the order store (see the design review).
 
 The order store flags an entry that came from the RAM with bad parity (an entry forwarded from a
 write in flight is always good). The visit queue skips such an order at its decision and holds it
