@@ -883,11 +883,14 @@ the pass goes on with the next order of its list or scan. The record of cancelle
 bit per order-store slot, in words of 64 slots (one word when ``NUM_ORDERS`` is below 64), and is
 cleared at every pass start. A list walk records every order it cancels, and a scan after a list
 parity error in the same pass skips the recorded orders, so a pass never cancels an order twice. A
-word read with bad parity, when the walk records a cancel in it or when that scan reads it, counts
-every slot in it as already cancelled, and the error is a parity event logged as table 15 with the
-word number (slot div 64) as index. That scan then skips every order of the word, and those that
-the pass had not cancelled are left for a later pass. A pass that starts as a scan, because the
-lists were already untrusted, visits every slot once and reads no record.
+word is read only while it holds a cancel of the pass: the walk reads a word to record a cancel in
+a word that already holds one, and the scan reads every word that holds one. A word without a
+cancel of the pass counts as empty and is not read, so its parity is not checked. A word read with
+bad parity counts every slot in it as already cancelled, and the error is a parity event logged as
+table 15 with the word number (slot div 64) as index. The scan then skips every order of that word,
+and those that the pass had not cancelled are left for a later pass. The walk itself never reads
+the record to decide a visit. A pass that starts as a scan, because the lists were already
+untrusted, visits every slot once and reads no record.
 
 ``KILL_STATUS`` shows a pass running (pass active) and at least one scope waiting for its pass
 (pass pending). Pass pending reads set from w + 4 at the latest after a write with ``MASS_CANCEL``,
