@@ -431,6 +431,7 @@ module ptg_cancel_gen
       .clk          (clk),
       .rst_n        (rst_n),
       .pass_start   (take),
+      .pass_pushed  (pass_state == PASS_FINISH),
       .scope        (scope),
       .scope_id     (scope_id),
       .push         (visit_push),

@@ -9,6 +9,7 @@ module ptg_cancel_gen_visit
 
     // scope of the running pass, and its start
     input logic                               pass_start,
+    input logic                               pass_pushed,
     input kill_scope_e                        scope,
     input logic        [ACCOUNT_ID_WIDTH-1:0] scope_id,
 
@@ -144,7 +145,8 @@ module ptg_cancel_gen_visit
   assign head_keep = !head_item.dead && head_item.usable && head_item.killed;
 
   // The first cancel of a pass starts its 8-cycle clock, so it waits one interval after its
-  // decision to give the later visits a margin against the order-store read jitter.
+  // decision to give the later visits a margin against the order-store read jitter. When the pass
+  // has pushed its last visit and no other waits, there is nothing to keep a margin for.
   localparam int FIRST_HOLD = 8;
   localparam int HOLD_WIDTH = $clog2(FIRST_HOLD + 1);
 
@@ -169,7 +171,7 @@ module ptg_cancel_gen_visit
   end
 
   assign cancel.valid = head_decided && head_keep && (!head_item.walk || mark_space)
-      && (!first_pending || first_hold == '0);
+      && (!first_pending || first_hold == '0 || (pass_pushed && count == COUNT_WIDTH'(1)));
   assign cancel.order = entries[head_entry];
   assign handed = cancel.valid && cancel.ready;
   assign pop = head_decided && (head_keep ? handed : !head_item.bad || parity_ready);
