@@ -278,7 +278,8 @@ to the slot it has read as next, so a delete under the cursor advances it. An or
 the builder when it is live, belongs to the scope and its session, account or the global kill is
 set in the register view at its visit. The first cancel of a pass is handed eight cycles after its
 decision, because it starts the pass's 8-cycle clock and the later visits then have one interval
-of margin against the wait for a free order-store cycle.
+of margin against the wait for a free order-store cycle. It goes without the hold when the pass has
+pushed its last visit and no other visit waits.
 
 A parity error in a link or head read switches the pass to a scan of every order-store slot. The
 walker records the slots it has handed over in a RAM of marks (64 slots a word with parity), so the

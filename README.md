@@ -137,6 +137,10 @@ egress equals the ingress minus rejects plus generated cancels.
   A global scan of a full book keeps the rate.
 - Pass requests of nearby writes are released together, so a request can wait for later writes,
   and a scope can get one redundant pass.
+- Kill writes with `MASS_CANCEL` for 64 accounts, 3 to 16 cycles apart, while one-order passes
+  end quickly, trip the kill unit's assertion that a ready scope is offered within eight cycles,
+  because every release starts the pass search again. The walker testbench spaces such writes by
+  40 cycles (`cancel_gen_shapes`).
 - During a pass the ingress slows to what the egress and the audit stream leave (about one
   48-byte message in 13 cycles at full load), and a cancel image of 57 bytes or more holds
   released messages back until the pass ends, as the specification states.
