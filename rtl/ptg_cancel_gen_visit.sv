@@ -96,8 +96,9 @@ module ptg_cancel_gen_visit
     probe_walked = 1'b0;
     for (int entry = 0; entry < DEPTH; entry++) begin
       logic [POINTER_WIDTH-1:0] offset;
-      offset = POINTER_WIDTH'(entry) - head_entry;
-      if (COUNT_WIDTH'(offset) < count && items[entry].walk && items[entry].slot == probe_slot) begin
+      offset = POINTER_WIDTH'(unsigned'(entry)) - head_entry;
+      if (COUNT_WIDTH'(offset) < count && items[entry].walk
+          && items[entry].slot == probe_slot) begin
         probe_walked = 1'b1;
       end
     end
@@ -171,7 +172,7 @@ module ptg_cancel_gen_visit
   end
 
   assign cancel.valid = head_decided && head_keep && (!head_item.walk || mark_space)
-      && (!first_pending || first_hold == '0 || (pass_pushed && count == COUNT_WIDTH'(1)));
+      && (!first_pending || first_hold == '0 || (pass_pushed && count == COUNT_WIDTH'(1'b1)));
   assign cancel.order = entries[head_entry];
   assign handed = cancel.valid && cancel.ready;
   assign pop = head_decided && (head_keep ? handed : !head_item.bad || parity_ready);
