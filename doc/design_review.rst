@@ -403,7 +403,7 @@ cases, in the same form.
    * - W4
      - After a list parity error, a session or account pass over a full book scans every
        order-store slot at one slot per free order-store cycle, and only one slot in 8 to 64 holds
-       an order of its scope, so the pass takes 25 to 220 cycles per cancel.
+       an order of its scope, so the pass takes 25 to 230 cycles per cancel.
      - medium
      - None yet. The scan would need a record of live slots per scope that does not depend on the
        lists.

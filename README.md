@@ -133,7 +133,7 @@ egress equals the ingress minus rejects plus generated cancels.
   gaps would end it.
 - After a list parity error, a session or account pass scans every order-store slot at one slot per
   free order-store cycle, so when few slots hold orders of its scope it falls behind its 8-cycle
-  clock (25 to 220 cycles per cancel over a full book in `cancel_gen_scan_scope`, review case W4).
+  clock (25 to 230 cycles per cancel over a full book in `cancel_gen_scan_scope`, review case W4).
   A global scan of a full book keeps the rate.
 - Pass requests of nearby writes are released together, so a request can wait for later writes,
   and a scope can get one redundant pass.
