@@ -7,7 +7,9 @@ module ptg_cancel_gen_visit
     input logic clk,
     input logic rst_n,
 
-    // scope of the running pass
+    // scope of the running pass, and its start
+    input logic                               pass_start,
+    input logic                               pass_pushed,
     input kill_scope_e                        scope,
     input logic        [ACCOUNT_ID_WIDTH-1:0] scope_id,
 
@@ -16,6 +18,10 @@ module ptg_cancel_gen_visit
     input  slot_t                   push_slot,
     input  logic                    push_walk,
     output logic  [COUNT_WIDTH-1:0] count,
+
+    // a walked slot still waiting in the queue
+    input  slot_t probe_slot,
+    output logic  probe_walked,
 
     // unlinks in commit order
     input logic  remove,
@@ -29,6 +35,11 @@ module ptg_cancel_gen_visit
     output logic mark,
     output slot_t mark_slot,
     input logic mark_space,
+
+    // order-store entry read with bad parity, skipped once its event is taken
+    output logic  parity_event,
+    output slot_t parity_slot,
+    input  logic  parity_ready,
 
     ptg_cancel_order_if.walker cancel,
     output logic handed
@@ -53,6 +64,7 @@ module ptg_cancel_gen_visit
     logic                 answered;
     logic [AGE_WIDTH-1:0] age;
     logic                 usable;
+    logic                 bad;
     logic                 killed;
   } item_t;
 
@@ -79,6 +91,18 @@ module ptg_cancel_gen_visit
   assign kill_entry   = kill_pointer[POINTER_WIDTH-1:0];
   assign tail_entry   = tail[POINTER_WIDTH-1:0];
   assign count        = tail - head;
+
+  always_comb begin
+    probe_walked = 1'b0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      logic [POINTER_WIDTH-1:0] offset;
+      offset = POINTER_WIDTH'(unsigned'(entry)) - head_entry;
+      if (COUNT_WIDTH'(offset) < count && items[entry].walk
+          && items[entry].slot == probe_slot) begin
+        probe_walked = 1'b1;
+      end
+    end
+  end
 
   // order-store reads in push order
   logic store_issue;
@@ -121,10 +145,40 @@ module ptg_cancel_gen_visit
   assign head_decided = head != tail && head_item.answered && head_item.age >= DECIDE_AGE;
   assign head_keep = !head_item.dead && head_item.usable && head_item.killed;
 
-  assign cancel.valid = head_decided && head_keep && (!head_item.walk || mark_space);
+  // The first cancel of a pass starts its 8-cycle clock, so it waits one interval after its
+  // decision to give the later visits a margin against the order-store read jitter. When the pass
+  // has pushed its last visit and no other waits, there is nothing to keep a margin for.
+  localparam int FIRST_HOLD = 8;
+  localparam int HOLD_WIDTH = $clog2(FIRST_HOLD + 1);
+
+  logic                  first_pending;
+  logic [HOLD_WIDTH-1:0] first_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_pending <= 1'b0;
+      first_hold    <= '0;
+    end else if (pass_start) begin
+      first_pending <= 1'b1;
+      first_hold    <= HOLD_WIDTH'(FIRST_HOLD);
+    end else begin
+      if (handed) begin
+        first_pending <= 1'b0;
+      end
+      if (first_pending && head_decided && head_keep && first_hold != '0) begin
+        first_hold <= first_hold - 1'b1;
+      end
+    end
+  end
+
+  assign cancel.valid = head_decided && head_keep && (!head_item.walk || mark_space)
+      && (!first_pending || first_hold == '0 || (pass_pushed && count == COUNT_WIDTH'(1'b1)));
   assign cancel.order = entries[head_entry];
   assign handed = cancel.valid && cancel.ready;
-  assign pop = head_decided && (!head_keep || handed);
+  assign pop = head_decided && (head_keep ? handed : !head_item.bad || parity_ready);
+
+  assign parity_event = head_decided && head_item.bad;
+  assign parity_slot = head_item.slot;
 
   assign mark = handed && head_item.walk;
   assign mark_slot = head_item.slot;
@@ -168,8 +222,10 @@ module ptg_cancel_gen_visit
 
       if (store.answer) begin
         items[answer_entry].answered <= 1'b1;
-        items[answer_entry].age      <= AGE_WIDTH'(1);
-        items[answer_entry].usable   <= store.entry.live && !store.entry.ended && entry_in_scope;
+        items[answer_entry].age <= AGE_WIDTH'(1);
+        items[answer_entry].usable   <= store.entry.live && !store.entry.ended && entry_in_scope
+            && !store.entry_error;
+        items[answer_entry].bad <= store.entry_error;
       end
       if (kill_trail[KILL_LATENCY-1]) begin
         items[kill_entry].killed <= visit_killed;
@@ -183,6 +239,7 @@ module ptg_cancel_gen_visit
             answered: 1'b0,
             age: '0,
             usable: 1'b0,
+            bad: 1'b0,
             killed: 1'b0
         };
       end
