@@ -81,7 +81,6 @@ module ptg_cancel_gen
   // pass sequence
   assign take = pass_state == PASS_IDLE && pass.pass_valid;
   assign pass.pass_take = take;
-  assign cancel.pass_start = take;
   assign finish = pass_state == PASS_FINISH && visit_count == '0 && marks_idle;
 
   always_ff @(posedge clk) begin

@@ -171,6 +171,7 @@ module ptg_cancel_gen_visit
     end
   end
 
+  assign cancel.pass_start = pass_start;
   assign cancel.valid = head_decided && head_keep && (!head_item.walk || mark_space)
       && (!first_pending || first_hold == '0 || (pass_pushed && count == COUNT_WIDTH'(1'b1)));
   assign cancel.order = entries[head_entry];
