@@ -146,6 +146,12 @@ flow-setup: rtl-list
 synth: flow-setup
 	$(ORFS) FLOW_VARIANT=full synth
 
+# cells, flops and macros per top-level unit, from a synthesis run that keeps the hierarchy
+.PHONY: synth-units
+synth-units: flow-setup
+	$(ORFS) FLOW_VARIANT=units SYNTH_HIERARCHICAL=1 synth
+	python3 scripts/unit_area.py $(FLOW_DIR)/reports/asap7/$(TOP)/units/synth_stat.txt
+
 pnr: flow-setup
 	$(ORFS) FLOW_VARIANT=reduced VERILOG_TOP_PARAMS="$(PNR_PARAMS)"
 
