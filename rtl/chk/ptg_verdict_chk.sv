@@ -84,6 +84,9 @@ module ptg_verdict_chk
       state_event || check_event
   ));
 
+  check_event_with_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) check_event |-> verdict_valid);
+
   order_event_follows_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_valid && (state_event || check_event) |=> order_event);
