@@ -27,18 +27,31 @@ require = @command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on P
 sources = $(filter %.sv %.svh %.v,$(file < $(1)))
 
 .PHONY: mutants
-.PHONY: all ci lint lint-verilator lint-slang lint-verible elab test test-one synth pnr clean \
-	rtl-list chk-list flow-setup
+.PHONY: all ci static lint lint-verilator lint-slang lint-verible elab test test-one coverage \
+	coverage-report synth pnr clean rtl-list chk-list flow-setup
 .PHONY: $(addprefix lint-verilator-,$(BUILDS) macros) $(addprefix lint-slang-,$(BUILDS) macros)
 .PHONY: $(addprefix elab-,$(BUILDS))
 
 all: ci
 
+# Every step runs even when an earlier one fails, and the test summary is the last line.
+PHASE = /usr/bin/time -f "ci: $(1) took %e s wall, %U s user, %S s system" -o $(BUILD_DIR)/ci/$(1).time
+
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) mutants
-	$(MAKE) test
+	$(call require,/usr/bin/time)
+	@mkdir -p $(BUILD_DIR)/ci; rm -f $(BUILD_DIR)/ci/*.time $(BUILD_DIR)/sim/summary.txt; failed=""; \
+	$(call PHASE,static) $(MAKE) -k -j$(JOBS) --output-sync=target static || failed="$$failed static"; \
+	$(call PHASE,mutants) $(MAKE) mutants || failed="$$failed mutants"; \
+	$(call PHASE,test) $(MAKE) test || failed="$$failed test"; \
+	$(call PHASE,coverage) $(MAKE) coverage-report || failed="$$failed coverage"; \
+	cat $(BUILD_DIR)/ci/*.time; \
+	test -z "$$failed" || echo "ci: failed:$$failed"; \
+	test -f $(BUILD_DIR)/sim/summary.txt || { echo "error: the tests wrote no summary" >&2; exit 1; }; \
+	tail -n 1 $(BUILD_DIR)/sim/summary.txt; \
+	test -z "$$failed"
+
+# checks without simulation, run side by side
+static: lint elab formal
 
 rtl-list chk-list: LIST = $(if $(filter rtl-list,$@),$(RTL_LIST),$(CHK_LIST))
 rtl-list chk-list:
@@ -89,6 +102,16 @@ test:
 	python3 scripts/check_regs.py
 	python3 scripts/run_tests.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT)
+
+# line, branch and cover-point coverage of the last make test
+coverage:
+	$(MAKE) test
+	$(MAKE) coverage-report
+
+coverage-report:
+	$(call require,python3)
+	$(call require,verilator_coverage)
+	python3 scripts/coverage.py --build-dir $(BUILD_DIR)/sim
 
 test-one:
 	@test -n "$(T)" || { echo "usage: make test-one T=<test name>" >&2; exit 1; }

@@ -400,7 +400,7 @@ def run_tests(work, tests, timeout, jobs, builds):
     if regression:
         command = [sys.executable, os.path.join(work, "scripts", "run_tests.py"),
                    "--build-dir", os.path.join(builds, "sim"), "--jobs", str(jobs),
-                   "--timeout", str(timeout)]
+                   "--timeout", str(timeout), "--no-coverage"]
         for test in regression:
             command += ["--only", test]
         status, output = execute(command, work, timeout)

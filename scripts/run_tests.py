@@ -2,13 +2,14 @@
 """Build the Verilator test benches and run the regression list."""
 
 import argparse
+import json
 import os
 import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 VERILATOR_FLAGS = [
@@ -20,7 +21,9 @@ VERILATOR_FLAGS = [
     "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0",
     "rtl/lint/verilator.vlt",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/cover/coverage.vlt"]
 RUN_FLAGS = ["+verilator+rand+reset+2"]
+COVERAGE_FILE = "coverage.dat"
 STATUSES = ("must-pass", "known-issue")
 
 # lines the Verilator runtime adds after the test has finished
@@ -40,18 +43,33 @@ def read_table(path, min_columns):
     return rows
 
 
+def list_size(path):
+    """Bytes of source behind a file or a file list, a first guess at its build time."""
+    if not path.endswith(".f"):
+        return os.path.getsize(os.path.join(ROOT, path))
+    total = 0
+    with open(os.path.join(ROOT, path)) as handle:
+        for line in handle:
+            entry = line.split("//", 1)[0].strip()
+            if entry and not entry.startswith(("-", "+")) and os.path.isfile(
+                    os.path.join(ROOT, entry)):
+                total += list_size(entry)
+    return total
+
+
 def read_builds(path):
     builds = {}
     for number, fields in read_table(path, 3):
         name, top, sources, flags = fields[0], fields[1], fields[2], fields[3:]
         if name in builds:
             sys.exit(f"{path}:{number}: build {name} defined twice")
-        source_args = []
+        source_args, size = [], 0
         for source in sources.split(","):
             if not os.path.isfile(os.path.join(ROOT, source)):
                 sys.exit(f"{path}:{number}: {source} not found")
             source_args += ["-f", source] if source.endswith(".f") else [source]
-        builds[name] = {"top": top, "args": source_args + flags}
+            size += list_size(source)
+        builds[name] = {"top": top, "args": source_args + flags, "size": size}
     return builds
 
 
@@ -70,46 +88,140 @@ def read_tests(path, builds):
     return tests
 
 
-def build(name, spec, build_dir, jobs):
+class Tokens:
+    """A GNU make jobserver: every build or run holds one token, and a build's make takes spare
+    tokens for parallel compiles, so builds and runs together never use more than the jobs."""
+
+    def __init__(self, count):
+        self.read, self.write = os.pipe()
+        os.write(self.write, b"+" * count)
+        self.makeflags = f"-j{count} --jobserver-auth={self.read},{self.write}"
+
+    def take(self):
+        return os.read(self.read, 1)
+
+    def give(self, token):
+        os.write(self.write, token)
+
+
+def execute(command, cwd, stdout, stderr, timeout=None, tokens=None):
+    """Run a command and return its exit status (None on time-out), wall and CPU seconds."""
+    start = time.monotonic()
+    env, fds = None, ()
+    if tokens:
+        env = dict(os.environ, MAKEFLAGS=tokens.makeflags)
+        fds = (tokens.read, tokens.write)
+    process = subprocess.Popen(command, cwd=cwd, stdout=stdout, stderr=stderr, env=env,
+                               pass_fds=fds, start_new_session=True)
+    expired = []
+
+    def stop():
+        expired.append(True)
+        os.killpg(process.pid, 9)
+
+    timer = threading.Timer(timeout, stop) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    if timer:
+        timer.cancel()
+    timed_out = bool(expired)
+    cpu = usage.ru_utime + usage.ru_stime
+    return None if timed_out else process.returncode, time.monotonic() - start, cpu
+
+
+def build(name, spec, build_dir, tokens, coverage):
     out = os.path.join(build_dir, name)
     os.makedirs(out, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, "--top-module", spec["top"],
-               "--Mdir", os.path.join(out, "obj"), "-o", "sim", "-j", str(jobs), *spec["args"]]
-    start = time.monotonic()
+    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+    command = ["verilator", *flags, "--top-module", spec["top"],
+               "--Mdir", os.path.join(out, "obj"), "-o", "sim", *spec["args"]]
     with open(os.path.join(out, "build.log"), "w") as log:
         log.write(shlex.join(command) + "\n")
         log.flush()
-        result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-    return result.returncode == 0, time.monotonic() - start
+        status, wall, cpu = execute(command, ROOT, log, subprocess.STDOUT, tokens=tokens)
+    return status == 0, wall, cpu
 
 
 def run(name, test, build_dir, timeout):
     work = os.path.join(build_dir, "run", name)
     os.makedirs(work, exist_ok=True)
+    for stale in (COVERAGE_FILE, "stdout.txt", "stderr.txt"):
+        if os.path.exists(os.path.join(work, stale)):
+            os.remove(os.path.join(work, stale))
     plusargs = [arg.replace("{root}", ROOT) for arg in test["plusargs"]]
-    command = [os.path.join(build_dir, test["build"], "obj", "sim"), *RUN_FLAGS, *plusargs]
-    start = time.monotonic()
-    try:
-        result = subprocess.run(command, cwd=work, capture_output=True, timeout=timeout)
-        stdout, stderr = result.stdout, result.stderr
-    except subprocess.TimeoutExpired as expired:
-        result, stdout, stderr = None, expired.stdout, expired.stderr
-    stdout = (stdout or b"").decode(errors="replace")
-    stderr = (stderr or b"").decode(errors="replace")
+    command = [os.path.join(build_dir, test["build"], "obj", "sim"), *RUN_FLAGS,
+               f"+verilator+coverage+file+{COVERAGE_FILE}", *plusargs]
+    with open(os.path.join(work, "stdout.txt"), "w+b") as out, \
+            open(os.path.join(work, "stderr.txt"), "w+b") as err:
+        status, wall, cpu = execute(command, work, out, err, timeout)
+        out.seek(0)
+        err.seek(0)
+        stdout = out.read().decode(errors="replace")
+        stderr = err.read().decode(errors="replace")
+    os.remove(os.path.join(work, "stdout.txt"))
+    os.remove(os.path.join(work, "stderr.txt"))
     lines = [line.strip() for line in stdout.splitlines()]
     lines = [line for line in lines if line and not TRAILER.match(line)]
     last = lines[-1] if lines else ""
-    if result is None:
+    if status is None:
         reason = f"time-out after {timeout:g} s"
-    elif result.returncode != 0:
-        reason = f"exit status {result.returncode}"
+    elif status != 0:
+        reason = f"exit status {status}"
     elif last != "TEST PASSED":
         reason = f"last line {last!r}" if last else "no output"
     else:
         reason = None
     with open(os.path.join(work, "test.log"), "w") as log:
         log.write(shlex.join(command) + "\n" + stdout + stderr)
-    return reason, time.monotonic() - start
+    return reason, wall, cpu
+
+
+class Scheduler:
+    """Hands out builds and runs, the longest path first, to a fixed number of workers.
+
+    A build weighs its own time plus its longest run, and a run its own time, both taken from the
+    last regression in the build folder. Without them the source size of a build stands in for
+    its time and for the time of each of its runs, since the large testbenches also run longest.
+    """
+
+    def __init__(self, builds, tests, history):
+        self.lock = threading.Condition()
+        self.builds, self.tests, self.history = builds, tests, history
+        self.ready = [("build", name) for name in sorted({test["build"] for test in tests.values()})]
+        self.open = len(self.ready) + len(tests)
+        self.order = {name: index for index, name in enumerate(tests)}
+
+    def weight(self, task):
+        kind, name = task
+        if kind == "run":
+            known = self.history.get(f"run {name}")
+            if known is None:
+                return (0, float(self.builds[self.tests[name]["build"]]["size"]), -self.order[name])
+            return (1, known, -self.order[name])
+        runs = [self.history.get(f"run {test}") for test, spec in self.tests.items()
+                if spec["build"] == name]
+        known = self.history.get(f"build {name}")
+        if known is None or None in runs:
+            return (0, 2.0 * self.builds[name]["size"], 0)
+        return (1, known + max(runs, default=0.0), 0)
+
+    def take(self):
+        with self.lock:
+            while not self.ready and self.open:
+                self.lock.wait()
+            if not self.ready:
+                return None
+            task = max(self.ready, key=self.weight)
+            self.ready.remove(task)
+            return task
+
+    def done(self, follow=(), dropped=0):
+        with self.lock:
+            self.open -= 1 + dropped
+            self.ready.extend(follow)
+            self.lock.notify_all()
 
 
 def main():
@@ -120,6 +232,8 @@ def main():
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "list.txt"))
     parser.add_argument("--builds", default=os.path.join(ROOT, "dv", "tests", "builds.txt"))
     parser.add_argument("--only", action="append", default=[], metavar="TEST")
+    parser.add_argument("--no-coverage", dest="coverage", action="store_false",
+                        help="build without coverage instrumentation")
     args = parser.parse_args()
     build_dir = os.path.abspath(args.build_dir)
     jobs = max(1, args.jobs)
@@ -133,45 +247,93 @@ def main():
     if not selected:
         sys.exit("no tests selected")
 
-    # builds, each compiled once
-    needed = sorted({test["build"] for test in selected.values()})
-    workers = min(jobs, len(needed))
-    built = {}
-    with ThreadPoolExecutor(workers) as pool:
-        futures = {pool.submit(build, name, builds[name], build_dir, max(1, jobs // workers)): name
-                   for name in needed}
-        for future in as_completed(futures):
-            name = futures[future]
-            built[name], seconds = future.result()
-            state = "built" if built[name] else "BUILD FAILED"
-            print(f"{state:12} {name} ({seconds:.0f} s)", flush=True)
+    os.makedirs(build_dir, exist_ok=True)
+    times_path = os.path.join(build_dir, "times.json")
+    history = {}
+    if os.path.isfile(times_path):
+        with open(times_path) as handle:
+            history = json.load(handle)
+    scheduler = Scheduler(builds, selected, history)
+    tokens = Tokens(jobs)
+    results, times, output = {}, {}, threading.Lock()
+    started = time.monotonic()
 
-    # tests
-    results = {}
-    with ThreadPoolExecutor(jobs) as pool:
-        futures = {}
-        for name, test in selected.items():
-            if built[test["build"]]:
-                futures[pool.submit(run, name, test, build_dir, args.timeout)] = name
-            else:
-                results[name] = f"build {test['build']} failed"
-                print(f"FAIL  {name}: {results[name]}", flush=True)
-        for future in as_completed(futures):
-            name = futures[future]
-            results[name], seconds = future.result()
-            test = selected[name]
-            tag = " [known issue]" if test["status"] == "known-issue" else ""
-            if results[name] is None:
-                print(f"PASS  {name}{tag} ({seconds:.1f} s)", flush=True)
-            else:
-                print(f"FAIL  {name}{tag}: {results[name]}", flush=True)
+    def report(line):
+        with output:
+            print(line, flush=True)
 
+    def worker():
+        while (task := scheduler.take()) is not None:
+            token = tokens.take()
+            try:
+                perform(*task)
+            finally:
+                tokens.give(token)
+
+    def perform(kind, name):
+        if kind == "build":
+            built, wall, cpu = build(name, builds[name], build_dir, tokens, args.coverage)
+            times[f"build {name}"] = (wall, cpu)
+            state = "built" if built else "BUILD FAILED"
+            report(f"{state:12} {name} ({wall:.0f} s, {cpu:.0f} s CPU)")
+            ours = [test for test, spec in selected.items() if spec["build"] == name]
+            if built:
+                scheduler.done([("run", test) for test in ours])
+                return
+            for test in ours:
+                results[test] = f"build {name} failed"
+                report(f"FAIL  {test}: {results[test]}")
+            scheduler.done(dropped=len(ours))
+            return
+        test = selected[name]
+        results[name], wall, cpu = run(name, test, build_dir, args.timeout)
+        times[f"run {name}"] = (wall, cpu)
+        tag = " [known issue]" if test["status"] == "known-issue" else ""
+        if results[name] is None:
+            report(f"PASS  {name}{tag} ({wall:.1f} s)")
+        else:
+            report(f"FAIL  {name}{tag}: {results[name]}")
+        scheduler.done()
+
+    threads = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    elapsed = time.monotonic() - started
+
+    # a build that found nothing to compile keeps the time of its last full build
+    for key, (wall, _) in times.items():
+        history[key] = max(wall, history.get(key, 0.0)) if key.startswith("build ") else wall
+    with open(times_path, "w") as handle:
+        json.dump(history, handle, indent=1, sort_keys=True)
+    # results of earlier runs stay for the tests not run now
+    results_path = os.path.join(build_dir, "results.tsv")
+    rows = {}
+    if os.path.isfile(results_path):
+        with open(results_path) as handle:
+            next(handle)
+            rows = {line.split("\t", 1)[0]: line for line in handle}
+    for name, test in selected.items():
+        rows[name] = (f"{name}\t{test['build']}\t{test['status']}\t"
+                      f"{'pass' if results[name] is None else 'fail'}\n")
+    with open(results_path, "w") as handle:
+        handle.write("test\tbuild\tstatus\tresult\n")
+        handle.writelines(rows[name] for name in tests if name in rows)
+
+    build_cpu = sum(cpu for key, (_, cpu) in times.items() if key.startswith("build "))
+    run_cpu = sum(cpu for key, (_, cpu) in times.items() if key.startswith("run "))
+    print(f"time: {elapsed:.0f} s wall on {jobs} jobs, CPU {build_cpu:.0f} s in builds and "
+          f"{run_cpu:.0f} s in runs")
     required = [name for name, test in selected.items() if test["status"] == "must-pass"]
     known = [name for name, test in selected.items() if test["status"] == "known-issue"]
     failed = [name for name in required if results[name] is not None]
     known_failing = [name for name in known if results[name] is not None]
+    summary = f"{len(required) - len(failed)} passed, {len(failed)} failed"
+    with open(os.path.join(build_dir, "summary.txt"), "w") as handle:
+        handle.write(summary + "\n")
     print(f"known issues: {len(known)} run, {len(known_failing)} failing")
-    print(f"{len(required) - len(failed)} passed, {len(failed)} failed")
+    print(summary)
     if failed or (args.only and known_failing):
         sys.exit(1)
 

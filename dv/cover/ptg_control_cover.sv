@@ -1,0 +1,49 @@
+module ptg_control_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic ports_ready,
+    input logic shadow_hold,
+    input logic report_hold,
+    input logic table_busy,
+    input logic host_parity,
+    input logic report_config_parity,
+    input logic cancel_parity,
+    input logic [2:0] parity_events
+);
+
+  write_held_by_shadow :
+  cover property (@(posedge clk) disable iff (!rst_n) table_busy && shadow_hold);
+
+  hold_by_report :
+  cover property (@(posedge clk) disable iff (!rst_n) table_busy && report_hold);
+
+  // parity events outside the order-side message
+  host_read_parity :
+  cover property (@(posedge clk) disable iff (!rst_n) host_parity);
+
+  report_config_parity_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) report_config_parity);
+
+  cancel_build_parity :
+  cover property (@(posedge clk) disable iff (!rst_n) cancel_parity);
+
+  parity_events_together :
+  cover property (@(posedge clk) disable iff (!rst_n) parity_events >= 3'd2);
+
+  init_done :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(ports_ready));
+
+endmodule
+
+bind ptg_control ptg_control_cover u_control_cover (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ports_ready         (status.ports_ready),
+    .shadow_hold         (shadow_hold),
+    .report_hold         (report_hold),
+    .table_busy          (table_busy),
+    .host_parity         (host_parity_event),
+    .report_config_parity(report_parity_hit),
+    .cancel_parity       (cancel_parity_event),
+    .parity_events       (parity_add_q)
+);
