@@ -5,6 +5,7 @@ import argparse
 import json
 import os
 import re
+import select
 import shlex
 import subprocess
 import sys
@@ -98,7 +99,13 @@ class Tokens:
         self.makeflags = f"-j{count} --jobserver-auth={self.read},{self.write}"
 
     def take(self):
-        return os.read(self.read, 1)
+        # make sets the shared pipe non-blocking, so wait for a token with select
+        while True:
+            select.select([self.read], [], [])
+            try:
+                return os.read(self.read, 1)
+            except BlockingIOError:
+                continue
 
     def give(self, token):
         os.write(self.write, token)
@@ -267,6 +274,14 @@ def main():
             token = tokens.take()
             try:
                 perform(*task)
+            except Exception as error:
+                kind, name = task
+                names = [test for test, spec in selected.items()
+                         if spec["build"] == name] if kind == "build" else [name]
+                for test in names:
+                    results[test] = f"runner error in {kind} {name}: {error}"
+                    report(f"FAIL  {test}: {results[test]}")
+                scheduler.done(dropped=len(names) if kind == "build" else 0)
             finally:
                 tokens.give(token)
 
@@ -319,7 +334,8 @@ def main():
                       f"{'pass' if results[name] is None else 'fail'}\n")
     with open(results_path, "w") as handle:
         handle.write("test\tbuild\tstatus\tresult\n")
-        handle.writelines(rows[name] for name in tests if name in rows)
+        handle.writelines(rows[name] for name in [*tests, *sorted(set(rows) - set(tests))]
+                          if name in rows)
 
     build_cpu = sum(cpu for key, (_, cpu) in times.items() if key.startswith("build "))
     run_cpu = sum(cpu for key, (_, cpu) in times.items() if key.startswith("run "))

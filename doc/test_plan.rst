@@ -1,0 +1,371 @@
+Test Plan
+=========
+
+The block is verified by simulation of the unit and top-level testbenches in the CI list, each
+with its own scoreboard or reference model, and by coverage of that list. This plan ties every
+feature and rule of the interface specification to the cover points that show it happened in
+simulation and to the tests that reach them. It does not restate the checks of each test.
+
+Coverage
+--------
+
+Every testbench is built once with Verilator line, branch and user coverage. The same build serves
+``make test`` and ``make coverage``, and every test writes its own coverage data. ``make coverage``
+runs the list, merges the data of every passing test with ``verilator_coverage`` and reports line
+and branch coverage per RTL unit and for the whole block. Only the RTL units count. The checkers,
+the testbenches and the macro models are instrumented for user cover points only. Points that are
+left out of the figures are listed with a reason per line in ``dv/cover/exclusions.txt``.
+
+.. list-table:: Coverage criteria of ``make coverage``
+   :header-rows: 1
+
+   * - Measure
+     - Passes when
+   * - Line coverage of the block
+     - 90% or more of the line points
+   * - Branch coverage of the block
+     - 90% or more of the branch points
+   * - Cover points of this plan
+     - every cover point hit at least once, every bin of a covergroup point included
+   * - Coverage data
+     - every passing test of the list wrote data after the last build of its testbench
+
+A unit under 90% is named in the report but does not fail the run. A test that fails is not
+counted. A line point is a block of statements (every case item is one), and a branch point is one
+arm of an ``if`` or of a conditional operator.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements and covergroups in modules that are bound into
+the top level and into a few units, listed in ``dv/cover/files.f`` and built into the top-level
+testbenches only. A cover property is named by its module and label, and a covergroup point by its
+group and coverpoint. Verilator counts each cover property and each covergroup bin. It ignores
+``binsof`` and returns 0 from ``get_coverage()``, so the bins are read from the coverage data and
+every cross holds only combinations that the specification allows.
+
+The cover modules of the sequencer, the egress, the walker and control read internal signals of
+those units, so a change of those names must be carried into the bind.
+
+Rules and cover points
+----------------------
+
+.. list-table:: Rules, cover points and tests
+   :header-rows: 1
+   :widths: 18 34 26 22
+
+   * - Section
+     - Rule
+     - Cover points
+     - Tests that reach them
+   * - Order ingress, Flow control
+     - ``s_order_tready`` falls only at a message boundary, and a held message waits there
+     - ``ptg_ingress_cover.order_held``
+     - ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate`` and 26 more
+   * - Order ingress, Flow control
+     - Beats waiting in the egress FIFO hold the next message back
+     - ``ptg_ingress_cover.held_for_egress``
+     - ``gate_cancel_rate``, ``gate_egress_stall``, ``gate_features_off``, ``gate_latency_recovery``, ``gate_random_1``, ``gate_random_2`` and 15 more
+   * - Order ingress, Flow control
+     - The notice and audit FIFOs must have room for every message in the pipeline plus one
+     - ``ptg_ingress_cover.held_for_notice``, ``ptg_ingress_cover.held_for_audit``
+     - ``gate_cancel_rate``, ``gate_random_2``. Not reached: ``ptg_ingress_cover.held_for_notice``
+   * - Order ingress, Flow control
+     - A message shorter than 48 bytes is followed by a low ``s_order_tready`` until c6
+     - ``ptg_ingress_cover.short_message_spacing``
+     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 6 more
+   * - Order ingress
+     - A message of 192 bytes (24 beats) is accepted
+     - ``ptg_ingress_cover.longest_message``
+     - ``gate_egress_stall``, ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3`` and 10 more
+   * - Order ingress, Framing faults
+     - A gap, a change of ``tuser``, a 24th beat without ``tlast``, a partial ``tkeep`` before the last beat and a bad last ``tkeep`` are framing faults
+     - ``ptg_ingress_cover.fault_gap``, ``ptg_ingress_cover.fault_session_change``, ``ptg_ingress_cover.fault_too_long``, ``ptg_ingress_cover.fault_partial_keep``, ``ptg_ingress_cover.fault_last_keep``
+     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 11 more
+   * - Order ingress, Timing
+     - After an egress stall the released beats leave from the egress FIFO and the latency returns to 32 cycles
+     - ``ptg_egress_cover.egress_stall``, ``ptg_egress_cover.released_from_fifo``
+     - ``gate_cancel_egress``, ``gate_cancel_rate``, ``gate_egress_stall``, ``gate_features_off``, ``gate_latency_recovery``, ``gate_random_1`` and 16 more
+   * - Templates and extraction, Template match
+     - The lowest-numbered matching template is used, for sessions of every layout
+     - ``ptg_extract_cover.later_template``, ``extract_cg.layout``
+     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_features_off`` and 53 more
+   * - Templates and extraction, Truncation and length
+     - A present field past the message or past byte 63 rejects it with ``TRUNCATED``
+     - ``ptg_extract_cover.field_past_message``
+     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 12 more
+   * - Templates and extraction, Required fields
+     - An account or instrument out of range and a saturated price are field errors
+     - ``ptg_extract_cover.account_out_of_range``, ``ptg_extract_cover.instrument_out_of_range``, ``ptg_extract_cover.price_saturated_seen``
+     - ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset``, ``gate_reset_2`` and 10 more
+   * - Checks
+     - Every reason code is produced, and released messages as well
+     - ``verdict_cg.reason``
+     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_features_off`` and 53 more
+   * - Checks
+     - New orders, cancels and replaces are each released and rejected
+     - ``verdict_cg.kind``, ``verdict_cg.outcome``, ``verdict_cg.kind_outcome``
+     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_features_off`` and 53 more
+   * - Checks
+     - The lowest code wins when a stateless check and a state check fail together, when two state checks fail, and when a throttle fails beside a book, position or exposure check
+     - ``ptg_verdict_cover.stateless_over_state``, ``ptg_verdict_cover.two_state_checks``, ``ptg_verdict_cover.throttle_under_state_check``
+     - ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset``, ``gate_reset_2`` and 15 more
+   * - Checks, Parity
+     - A parity error in each table an order-side message uses is one parity event logged with that table
+     - ``parity_cg.order_table``
+     - ``gate_parity``, ``gate_state_parity``, ``gate_throttle_tables``
+   * - Checks, Parity
+     - A report with a bad template, session, account config, exposure, position or throttle entry is not applied and counted invalid
+     - ``parity_cg.report_table``, ``ptg_control_cover.report_config_parity_seen``, ``ptg_state_cover.report_parity_rejected``
+     - ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_state_parity``, ``gate_throttle_tables``. Not reached: ``ptg_control_cover.report_config_parity_seen``
+   * - Checks, Parity
+     - A parity error in the scope lists and in the free list is an event of its own
+     - ``ptg_state_cover.list_parity_seen``, ``ptg_state_cover.free_list_parity_seen``
+     - ``gate_cancel_list_parity``. Not reached: ``ptg_state_cover.free_list_parity_seen``
+   * - Checks, Parity
+     - A host read of a bad entry is a parity event
+     - ``ptg_control_cover.host_read_parity``
+     - ``gate_parity``, ``gate_reset``, ``gate_reset_2``, ``gate_state_parity``, ``gate_throttle_tables``
+   * - Checks, Parity
+     - A parity error in the cancel image, cancel template or session entry read by a cancel build is a parity event
+     - ``ptg_control_cover.cancel_build_parity``
+     - Not reached: ``ptg_control_cover.cancel_build_parity``
+   * - Checks, Parity
+     - Events of several sources in one cycle are all counted
+     - ``ptg_control_cover.parity_events_together``
+     - Not reached: ``ptg_control_cover.parity_events_together``
+   * - Reference prices
+     - The reference-price port is not ready in the cycle an order reads the table
+     - ``ptg_ingress_cover.reference_held``
+     - ``gate_features_off``, ``gate_latency``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reference`` and 5 more
+   * - Reports
+     - Reports of every kind extract and apply
+     - ``report_cg.kind``
+     - ``gate_book_exhaust``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate`` and 39 more
+   * - Reports
+     - Reports may have gaps, and at most one enters the extractor every six cycles
+     - ``ptg_ingress_cover.report_gap``, ``ptg_ingress_cover.report_held``
+     - ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default`` and 12 more. Not reached: ``ptg_ingress_cover.report_held``
+   * - Reports
+     - Invalid and unknown reports are counted and change nothing
+     - ``ptg_state_cover.report_invalid_seen``, ``ptg_state_cover.report_unknown_seen``
+     - ``gate_cancel_cursor``, ``gate_cancel_rate``, ``gate_cancel_requests``, ``gate_cancel_window``, ``gate_ended_pending_duplicate``, ``gate_features_off`` and 19 more
+   * - State and commit order
+     - Reports and host state writes commit in the commit window
+     - ``ptg_commit_cover.report_commit_seen``, ``ptg_commit_cover.host_commit_seen``
+     - ``gate_book_exhaust``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate`` and 40 more
+   * - State and commit order
+     - A report and a host write ready in the same cycle are served report first
+     - ``ptg_commit_cover.report_host_tie``
+     - ``gate_report_load``, ``gate_throttle_tables``
+   * - State and commit order
+     - A waiting report or host write keeps 2 cycles from every order commit and from the previous served commit, and waits at most 8 cycles
+     - ``ptg_commit_cover.wait_for_order``, ``ptg_commit_cover.wait_for_commit``, ``ptg_commit_cover.two_waiting``, ``ptg_commit_cover.long_wait``
+     - ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate``, ``gate_cancel_requests`` and 23 more. Not reached: ``ptg_commit_cover.long_wait``
+   * - State and commit order
+     - Served commits packed 2 cycles from order commits on either side, and a host write 2 cycles after a report
+     - ``ptg_commit_cover.report_after_order``, ``ptg_commit_cover.order_after_report``, ``ptg_commit_cover.host_after_report``
+     - ``gate_book_exhaust``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate`` and 27 more
+   * - State and commit order, Throttles
+     - Session and account buckets and the ratio window reject, alone and together
+     - ``ptg_state_cover.session_throttle_fail``, ``ptg_state_cover.account_throttle_fail``, ``ptg_state_cover.both_buckets_fail``, ``ptg_state_cover.ratio_fail``, ``ptg_state_cover.ratio_and_bucket_fail``
+     - ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_ratio_window``, ``gate_throttle_buckets``, ``gate_throttle_buckets_default``, ``gate_throttle_off`` and 7 more
+   * - Kill and mass cancel
+     - Kills of every scope are set and cleared through ``KILL_CONTROL``, with and without ``MASS_CANCEL``, and scope 3 has no effect
+     - ``kill_cg.scope``, ``kill_cg.action``, ``kill_cg.scope_action``, ``ptg_state_cover.kill_with_mass_cancel``, ``ptg_state_cover.kill_scope_three``
+     - ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_features_off``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate`` and 8 more. Not reached: ``ptg_state_cover.kill_scope_three``
+   * - Kill and mass cancel
+     - A kill written in cycle w applies from c0 = w + 4 and not at w + 3
+     - ``ptg_state_cover.kill_last_before``, ``ptg_state_cover.kill_first_after``
+     - ``gate_cancel_rate``, ``gate_cancel_window``, ``gate_kill_timing``
+   * - Kill and mass cancel
+     - A report that meets a bad book entry raises the global kill, and one that meets a bad account-side entry raises its account's kill
+     - ``ptg_state_cover.kill_raised_global``, ``ptg_state_cover.kill_raised_account``
+     - ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_state_parity``, ``gate_throttle_tables``. Not reached: ``ptg_state_cover.kill_raised_global``
+   * - Kill and mass cancel
+     - Passes of every scope run, a pass over a scope without live orders ends without a cancel, and a pending scope waits for the running pass
+     - ``pass_cg.scope``, ``ptg_pass_cover.pass_without_cancel``, ``ptg_pass_cover.pass_waits_for_pass``
+     - ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate``, ``gate_cancel_requests`` and 1 more
+   * - Kill and mass cancel
+     - The cursor moves on when its order leaves the lists
+     - ``ptg_walk_cover.cursor_order_leaves``
+     - ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate``, ``gate_cancel_requests`` and 1 more
+   * - Kill and mass cancel
+     - A list parity error found by the walk switches the pass to the scan, and later passes start as scans
+     - ``ptg_pass_cover.walk_finds_list_error``, ``ptg_walk_cover.walk_switches_to_scan``, ``ptg_pass_cover.pass_starts_as_scan``
+     - ``gate_cancel_list_parity``
+   * - Kill and mass cancel
+     - A cancel record waits for audit room and holds the pass
+     - ``ptg_pass_cover.cancel_record_waits``
+     - ``gate_cancel_rate``
+   * - Kill and mass cancel
+     - A due cancel takes the next message boundary ahead of released messages, waits behind a message in flight or a presented first beat, and overdue cancels leave back to back, also under egress stalls
+     - ``ptg_egress_cover.cancel_ahead_of_release``, ``ptg_egress_cover.cancel_after_message``, ``ptg_egress_cover.cancel_behind_presented``, ``ptg_egress_cover.cancels_back_to_back``, ``ptg_egress_cover.cancel_stalled``
+     - ``gate_cancel_egress``, ``gate_cancel_rate``, ``gate_cancel_requests``, ``gate_cancel_window``. Not reached: ``ptg_egress_cover.cancel_behind_presented``
+   * - Control
+     - A ``COMMIT`` written in cycle w flips the bank from c0 = w + 4 and not at w + 3
+     - ``ptg_state_cover.bank_last_before``, ``ptg_state_cover.bank_first_after``
+     - ``gate_bank_commit_exposure``, ``gate_commit``, ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3`` and 3 more
+   * - Control
+     - Banked table writes wait for the shadow hold of orders and of reports that sampled the old bank
+     - ``ptg_control_cover.write_held_by_shadow``, ``ptg_control_cover.hold_by_report``
+     - ``gate_commit``, ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_shadow_hold_report``
+   * - Control, Reset and init
+     - The init sweep ends and the ports become ready
+     - ``ptg_control_cover.init_done``
+     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_features_off`` and 53 more
+   * - Host interface, Interrupts
+     - ``irq`` rises for an enabled status bit
+     - ``ptg_extract_cover.interrupt_raised``
+     - ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate``, ``gate_cancel_requests`` and 5 more
+
+Results
+-------
+
+.. list-table:: Coverage of the CI list, measured by ``make coverage``
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Figure
+   * - Line coverage of the block
+     - 90%
+     - 99.8% (894 of 896 points, 14 points excluded)
+   * - Branch coverage of the block
+     - 90%
+     - 99.9% (1,303 of 1,304 points)
+   * - Units under 90% of lines or branches
+     - none named
+     - none, the lowest are ``ptg_scope_lists.sv`` at 96.4% of lines and ``ptg_cancel_builder.sv``
+       at 97.8% of branches
+   * - Cover points of this plan
+     - all hit
+     - 74 of 84 hit, the other 10 are holes
+
+All 109 tests of the list passed and were merged, ``book_full_size`` (a known issue) included.
+
+
+Rules checked without a cover point
+-----------------------------------
+
+The scoreboards and reference models of the tests check the following on every message or entry,
+so they have no cover point: the departure cycle of every egress beat, the content of every reject
+notice and audit record, every counter, the image of every generated cancel, and the state read
+back through the host interface after the state, throttle and mass-cancel tests.
+
+Coverage holes
+--------------
+
+The cover points and coverage points below were not reached by the CI list when this plan was
+written. New seeds of the existing tests (``parity``, ``cancel_egress``, ``report_load``,
+``state_random``, ``random``, ``egress_stall``, ``state_parity``, ``kill_timing``,
+``cancel_window`` and ``throttle_tables``) were run and reached none of them, because each needs
+stimulus that no existing test produces. They stay listed, so ``make coverage`` fails until tests
+reach them.
+
+.. list-table:: Points not reached
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Point
+     - Stimulus it needs
+   * - ``ptg_commit_cover.long_wait``
+     - a report or host state write that waits 6 cycles or more for its commit, with orders,
+       reports and host writes packed closer than any test packs them
+   * - ``ptg_control_cover.cancel_build_parity``
+     - a parity error in a cancel image, cancel template or session entry read by a cancel build
+   * - ``ptg_control_cover.parity_events_together``
+     - parity events of two sources (for example an order and a host read) in one cycle
+   * - ``ptg_control_cover.report_config_parity_seen``
+     - a report whose report template or session entry has a parity error
+   * - ``ptg_egress_cover.cancel_behind_presented``
+     - a cancel that falls due while the first beat of a released message is presented and the
+       egress is stalled
+   * - ``ptg_ingress_cover.held_for_notice``
+     - a notice stream stalled long enough to fill the notice FIFO
+   * - ``ptg_ingress_cover.report_held``
+     - a report whose first beat is offered less than 6 cycles after the previous first beat
+   * - ``ptg_state_cover.free_list_parity_seen``
+     - a bad free-list entry, which cannot be injected at the ports
+   * - ``ptg_state_cover.kill_raised_global``
+     - a report that meets a bad book-index way or order-store entry, which cannot be injected at
+       the ports
+   * - ``ptg_state_cover.kill_scope_three``
+     - a ``KILL_CONTROL`` write with scope 3
+   * - ``ptg_cancel_builder.sv``, line 122, branch
+     - a pass whose lead over its 8-cycle clock falls to its floor, for example a global pass over
+       many sessions of one order each
+   * - ``ptg_scope_lists.sv``, line 152, line
+     - a host read of the scope lists at an index beyond the table
+   * - ``ptg_scope_lists.sv``, line 452, line
+     - a list parity error in an account-list head found by the walker
+
+Rules with tests from the verification of mass cancel and of the state core
+---------------------------------------------------------------------------
+
+The verification of mass cancel and of the state core adds the tests below, some of them new and
+some extending tests of the list. Only the tests as they stand in the CI list of this revision
+were measured, so the cover points that the new tests are expected to reach are still listed as
+holes above.
+
+.. list-table:: Rules and tests of the mass-cancel and state-core verification
+   :header-rows: 1
+   :widths: 50 22 28
+
+   * - Rule
+     - Sections
+     - Tests
+   * - Cancel k of a pass leaves at the pass start + 8k, one cancel every 8 cycles, for full-book session, account and global passes and for lists of one order (global pass over 64 single-order sessions, account pass over one order of every session)
+     - Kill and mass cancel
+     - ``gate_cancel_rate``
+   * - A pass never builds a cancel from an order-store entry with bad parity, skips the order and goes on, and the error is logged as table 9 with the slot, in a session walk and an account walk
+     - Kill and mass cancel, Parity; walker parity rules
+     - ``gate_cancel_store_parity``
+   * - A bad word of the record of cancelled slots that the scan after a list parity error reads counts every slot in it as cancelled, is logged as table 15 with the word number, and no order is cancelled twice; a pass that starts as a scan of untrusted lists reads no record
+     - Kill and mass cancel, Parity; walker parity rules
+     - ``gate_cancel_marks_parity``
+   * - Request queue release (w + 36 and drained, oldest first, one per cycle), one pending-pass bit per scope, the walker's choice in rank order from releases up to s - 2, a second pass only for a request released after the first was taken, with kill writes 2 to 10 cycles apart over global, session and account scopes, with and without MASS_CANCEL
+     - Kill and mass cancel; kill request rules
+     - ``gate_cancel_kill_stream``
+   * - The walker counts a kill only once the write that set it is released, so no cancel is built for an order before it has left the egress and none leaves ahead of it (review case T3)
+     - Kill and mass cancel; walker-view rule
+     - ``gate_cancel_release_race``
+   * - A parity error in the cancel image, cancel template or session entry read by a build is a parity event per cancel, logged with that table and index, and the cancel is still built from the stored data
+     - Kill and mass cancel, Parity
+     - ``gate_cancel_build_parity``
+   * - The cancel image, cancel template and LAYOUT are read in the bank active when the cancel is built, with a COMMIT during the pass
+     - Kill and mass cancel, Control
+     - ``gate_cancel_commit``
+   * - A cancel image of 57 bytes or more takes every message boundary and released messages wait until the pass ends
+     - Kill and mass cancel
+     - ``gate_cancel_long_image``
+   * - A cancel is built from the cancel image and cancel template of the session's LAYOUT, for layouts 2 and 3, absent fields left as the image has them and PRICE in ticks whatever the scale
+     - Kill and mass cancel, Entry layouts
+     - ``gate_cancel_upper_layouts``
+   * - Every pass cancels exactly the live orders of its scope whose kill is set, in list order, with audit records, under random books, load, egress and audit backpressure, a session and an account pass in turn, and a clearing write with MASS_CANCEL that cancels nothing
+     - Kill and mass cancel
+     - ``gate_cancel_random_1``, ``gate_cancel_random_2``
+   * - A report held mid-message across a COMMIT keeps SHADOW_HOLD and the TABLE_BUSY of a banked write until its ready cycle r_sched + T_R, with no time limit, and TABLE_BUSY clears within 64 cycles of the end of the hold; before the banked write, state-table reads and writes, reads of both banks and a reference-price write complete in their usual time during the hold; while the write waits, table commands answer SLVERR and register writes, COUNTER_CLEAR, kill writes and orders on the new bank go on; the report is applied with the entries of its first beat's bank
+     - Control, Shadow hold; Table access; review case T8
+     - ``gate_report_hold_commit``, gate_shadow_hold_report (short gap)
+   * - A further COMMIT during that hold flips the bank at its own w + 4 and the held banked write lands in the shadow bank after the second flip
+     - Control, Shadow hold; review case T8
+     - ``gate_report_hold_two_commits``
+   * - The live count of a pair is kept modulo 2^16 and reads as zero with all 65,536 orders of a full book on one pair, goes back to 65,535 when one ends, and the entry is not freed at the wrap
+     - Exposure and position
+     - ``gate_live_count_wrap``
+   * - A report committed less than 32 cycles after the insert of its key, or a fill after a replace ack committed less than 32 cycles after its replace, is either applied or counted in REPORTS_UNKNOWN without effect, and counters and state read back match the outcome chosen; at 32 cycles and more it is applied
+     - State and commit order
+     - ``gate_race_unknown``
+   * - A bad free-list entry is dropped, is one parity event logged as table 14 index 0, and its slot is lost until reset, so the book fills one order short of NUM_ORDERS until a reset
+     - Parity; Open-order book
+     - ``gate_free_list_parity``
+   * - After every random run the account exposure, positions, order store, book index and scope lists read back equal to the model, at reduced sizes entry by entry in full and at default sizes for every entry the run wrote plus 256 random others per table
+     - State and commit order; Open-order book; Exposure and position
+     - ``gate_state_random_1``, ``gate_state_random_2``, ``gate_state_random_3``, ``gate_state_random_4``, ``gate_state_random_default``, ``gate_state_random_default_2``
+   * - Throttle and ratio-window state under random traffic, every verdict and counter equal to the model and tables 10 and 11 read back after the run, at reduced and default sizes
+     - Throttles
+     - ``gate_throttle_random_1``, ``gate_throttle_random_2``, ``gate_throttle_random_3``, ``gate_throttle_random_4``, ``gate_throttle_wrap``, ``gate_throttle_random_default``, ``gate_throttle_random_default_2``
+   * - Book unit at the default sizes: every book result, host read and parity event against the unit model, with a directed host read of a bad index way and of a bad order-store entry
+     - Open-order book; Parity; Table access
+     - ``book_full_size``

@@ -73,11 +73,11 @@ Built and tested:
 | Folder | Content |
 | --- | --- |
 | `rtl/` | RTL, file list `ptg_gate.f`, bound checkers in `chk/` (list `ptg_chk.f`), interfaces in `if/`, lint waivers in `lint/` |
-| `dv/` | reference model, top-level testbench, unit testbenches, test list, test inputs in `tests/cases/` |
-| `doc/` | interface specification (`interface.rst`), state-core design (`state_core.rst`) and design review |
+| `dv/` | reference model, top-level testbench, unit testbenches, test list, test inputs in `tests/cases/`, cover modules and coverage exclusions in `cover/` |
+| `doc/` | interface specification (`interface.rst`), state-core design (`state_core.rst`), design review and test plan (`test_plan.rst`) |
 | `syn/` | ASAP7 synthesis and layout configuration, timing script, elaboration script |
 | `sw/` | C register header |
-| `scripts/` | test runner, mutation flow, hash table generator, register header check |
+| `scripts/` | test runner, coverage report, mutation flow, hash table generator, register header check |
 
 ## Build and test
 
@@ -88,13 +88,25 @@ scripts for synthesis and layout. The test command is:
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall`, slang and Verible on the default build and the build with
-every optional feature left out), `make elab` (Yosys reads the whole design and fails on latches,
-combinational loops, undriven or multiply driven nets), the mutation run of the landed units
-(`make mutants`) and `make test` (unit and top-level tests, ending with a line
-`N passed, N failed`). `make book-full` runs the BOOK_FULL measurement alone. `make synth` and
-`make pnr` run the ASAP7 flow, and `make sta` times the netlist of `make synth` at the slow corner
-with ideal clocks. None of the three is part of CI.
+It first runs `make lint` (Verilator `-Wall`, slang and Verible on the default build and the build
+with every optional feature left out), `make elab` (Yosys reads the whole design and fails on
+latches, combinational loops, undriven or multiply driven nets) and `make formal` side by side, then
+the mutation run of the landed units (`make mutants`), then `make test` (unit and top-level tests)
+and the coverage report of those tests. Every step runs even when an earlier one fails, the wall
+and CPU time of each step is printed, and the last line is the test summary `N passed, N failed`.
+`JOBS` sets the number of parallel jobs (all cores by default).
+
+Every testbench is built with Verilator line, branch and user coverage, and one build serves both
+the tests and the coverage report. The test runner starts the builds and runs with the longest
+path first, taken from the times of the last run in the build folder, and shares the cores between
+builds and runs through a make jobserver. `make coverage` runs the tests and reports line and
+branch coverage per RTL unit and for the block, and checks the cover points of the test plan. It
+fails under 90% of lines or of branches for the block, or when a cover point is never hit.
+`make coverage-report` reports on the data of the last `make test`.
+
+`make book-full` runs the BOOK_FULL measurement alone. `make synth` and `make pnr` run the ASAP7
+flow, and `make sta` times the netlist of `make synth` at the slow corner with ideal clocks. None
+of the three is part of CI.
 
 ## Measured results
 
@@ -108,6 +120,9 @@ with ideal clocks. None of the three is part of CI.
 | Cancel interval of a mass-cancel pass at default sizes, 48-byte orders back to back on the other sessions (all rejected with `KILLED`), reports at full rate | one cancel every 8 cycles | 8.000 cycles mean, 8 minimum and maximum, over 1,024 intervals of a session pass and 2,345 of a global pass, every cancel at exactly the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +439.9 ps, 0 of 197,078 endpoints failing, 0 slew or capacitance violations (1,037,205 cells, 1,008 macros) | `make synth`, `make sta` |
+| Line coverage of the RTL units, whole block, over the CI list | 90% | 99.8%, 894 of 896 points (14 excluded with reasons) | `make coverage` |
+| Branch coverage of the RTL units, whole block, over the CI list | 90% | 99.9%, 1,303 of 1,304 points | `make coverage` |
+| Cover points of the test plan hit | all | 74 of 84, the other 10 listed as holes in the test plan | `make coverage` |
 | Planted RTL faults caught | all drawn rows | 28 of 28 must-kill rows: 17 in the stateless units, 6 in exposure, position and scope lists, 4 in the book, 1 in the kill unit; 2 book rows waived | `make mutants` |
 
 The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
@@ -141,11 +156,22 @@ egress equals the ingress minus rejects plus generated cancels.
   48-byte message in 13 cycles at full load), and a cancel image of 57 bytes or more holds
   released messages back until the pass ends, as the specification states.
 - Timing is measured after synthesis only, without placement, wire delay or a clock tree (`make
-  sta`). Layout (`make pnr`), coverage and formal proofs have not been run.
-- CI runs well past its ten-minute aim. On this 8-core machine, shared with a synthesis run,
-  `make lint` and `make elab` took about 8 minutes, `make mutants` about 9 and `make test` about
-  15. The testbenches now build with light C++ optimization, which more than halves the build of a
-  top-level testbench, and that is the only step taken so far.
+  sta`). Layout (`make pnr`) and formal proofs have not been run.
+- CI runs well past its ten-minute aim. The steps were timed one by one on this 8-core machine
+  while other jobs kept its load at about 20, each with its own job count, so the figures are
+  upper bounds. The static checks (lint and elab, without `make formal`) took 253 s with 3 jobs
+  and 139 s of CPU. `make mutants` took 56 minutes with 2 jobs and 5,030 s of CPU. The test
+  builds took about 4,760 s of CPU, of which the three top-level testbenches take about 700 s
+  each. The test runs took 2,020 to 2,170 s of CPU, and 678 s with 3 jobs once the runner had the
+  times of an earlier run to start the longest first (1,011 s in the run before, without them). The longest single path is
+  the default-size book build (450 s) and its test `book_full_size` (495 s). On 2 cores the whole
+  of CI would need at least 12,000 s of CPU, so about 100 minutes.
+- Coverage instrumentation adds about 16% to the CPU time of a unit testbench build and nothing
+  measurable to its runs. A top-level test with the cover modules takes about 50% more CPU than
+  the plain build (10.5 s against 6.8 s for `gate_random_1`, 3.5 s against 2.4 s for
+  `gate_commit`, both builds run side by side).
+- `make coverage` fails on the cover points and the few line and branch points that the tests do
+  not reach. The test plan lists them with the stimulus each one needs.
 - The template and session read selects that the extractors drive into the table access are single
   wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack, but
   placement may change that.
