@@ -19,9 +19,11 @@ Units
      - Role
    * - ``ptg_sequencer``
      - none
-     - commit schedule, apply decision, report counters and report parity events, kill raise
+     - commit schedule, apply decision, report counters and report parity events (logged event
+       chosen by ``ptg_parity_select``, shared with the verdict), kill raise
    * - ``ptg_book``
-     - book index (``ptg_book_index``), order store, free list (``ptg_free_list``)
+     - book index (``ptg_book_index``), order store, free list (``ptg_free_list``), their write
+       queues (``ptg_shift_queue``)
      - key lookup, book checks, reservation arithmetic, report application, fill notional
    * - ``ptg_scope_lists``
      - four link tables, account heads, session heads in flops
@@ -37,9 +39,9 @@ Units
      - account throttle (RAM), session TATs (flops)
      - ``SESSION_THROTTLE``, ``ACCOUNT_THROTTLE``, ``RATIO``, fill credits
    * - ``ptg_kill``
-     - kill bits, pending-pass bits
-     - ``KILL_CONTROL``, the four-cycle rule, kills raised by reports, pass selection and the
-       pass start rule
+     - kill bits, request queue, released kill bits, pending-pass bits
+     - ``KILL_CONTROL``, the four-cycle rule, kills raised by reports, request release, pass
+       selection, the walker's kill view
    * - ``ptg_cancel_gen``
      - handed-slot marks (RAM)
      - the walker: list walk, order-store visit, scan after a list parity error
@@ -250,13 +252,18 @@ answers by about r_sched + 22, ahead of the report's C0.
 Mass cancel
 -----------
 
-A ``KILL_CONTROL`` write with ``MASS_CANCEL`` sets the scope's pending-pass bit in ``ptg_kill``. The
-bits are grouped and released for service once the start rule holds for the writes that set them:
-w + 36 has passed and the count of messages finished at the egress (``ptg_drain_if``) has reached
-the count of messages started by w + 3. A pipelined find-first over 64 groups of 64 account bits
-offers one scope at a time to the walker, global first, then sessions, then accounts, and starts
-its search again whenever a group of requests is released, so the walker always takes the
-highest-ranked ready scope.
+Every ``KILL_CONTROL`` write that sets a kill or asks for a pass, and every kill raised by a
+report, takes a place in the request queue of ``ptg_kill``. The queue holds 32 requests in write
+order, each with its write cycle and the count of messages started by w + 3. Only the oldest
+request is compared with the drain count (``ptg_drain_if``), so one comparator serves the queue,
+and a released request with ``MASS_CANCEL`` sets its scope's pending-pass bit. A set that finds
+its kill clear starts a run, and the walker's kill view counts the kill only once no such set of
+the visited order's global, session or account kill waits in the queue or the overflow set. The
+queue entries are compared with the three scopes of each visit, and a clear withdraws the waiting
+sets of its scope. A full queue spills into one overflow set.
+The pass selector copies the pending bits when it starts a search and runs a pipelined find-first
+(``ptg_find_first``) over 64 groups of 64 account bits on the copy, global first, then sessions,
+then accounts, so releases during a search do not restart it.
 
 ``ptg_cancel_gen`` walks the scope's list through a read port of ``ptg_scope_lists``
 (``ptg_scope_lists_walk``) and reads each visited order through a read port of the order store in
