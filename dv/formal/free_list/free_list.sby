@@ -9,12 +9,13 @@ timeout 1800
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -G NUM_ORDERS=8 --top ptg_free_list_formal ptg_pkg.sv ptg_ram_sp.sv ptg_free_list.sv ptg_formal_reset.sv ptg_free_list_formal.sv
+read_slang -D SYNTHESIS -G NUM_ORDERS=8 --top ptg_free_list_formal ptg_pkg.sv ptg_ram_sp.sv ptg_shift_queue.sv ptg_free_list.sv ptg_formal_reset.sv ptg_free_list_formal.sv
 prep -top ptg_free_list_formal
 
 [files]
 rtl/ptg_pkg.sv
 rtl/ptg_ram_sp.sv
+rtl/ptg_shift_queue.sv
 rtl/ptg_free_list.sv
 dv/formal/ptg_formal_reset.sv
 dv/formal/free_list/ptg_free_list_formal.sv
