@@ -292,7 +292,9 @@ Where the fix column names no change, the case stays in the known issues of the 
        been released by the pass-request rule (w + 36 and the drain of every message with c0 <=
        w + 3), and a clear counts at once.
      - Kill unit test (``kill_1``, the T3 sequence with an order of c0 = w + 2 still in the
-       egress, and visits checked against a model under a stream of writes).
+       egress, and visits checked against a model under a stream of writes),
+       ``gate_cancel_release_race`` (the T3 sequence at the top level, no cancel ahead of its
+       order at the egress).
    * - T4
      - An order under the cursor ends with a replace pending and leaves its lists without being
        deleted. The walker follows its stale link into another list.
@@ -378,7 +380,8 @@ Where the fix column names no change, the case stays in the known issues of the 
        walker chooses from a copy of the pending bits, so releases during the search do not
        restart it.
      - Kill unit tests (``kill_1``, ``kill_2``, ``kill_default``: writes every 2 to 10 cycles
-       across scopes with drain stalls that fill the queue, every offer checked against a model).
+       across scopes with drain stalls that fill the queue, every offer checked against a model),
+       ``gate_cancel_kill_stream`` (every pass of such a stream predicted by the model).
    * - T17
      - A released kill view that enters a set at its release and a clear at once counts the set
        of a set, clear, set sequence when the first set is released after the clear, before the
@@ -411,7 +414,8 @@ cases, in the same form.
      - ``cancel_gen_shapes`` (a builder that takes cancel k at the first + 8k, no cancel late, over
        64 sessions of one order, an account with one order in each session, session, account and
        global passes over a full book, a global pass that meets a bad session head and goes on as a
-       scan, and the scan of a full book after a list parity error).
+       scan, and the scan of a full book after a list parity error), ``gate_cancel_rate`` (the
+       same list shapes at the top level, every cancel at exactly the first + 8k).
    * - W2
      - The walker reads an order-store entry with bad parity, builds a cancel from its data and
        logs nothing.
@@ -420,7 +424,8 @@ cases, in the same form.
        skipped, and the error is a parity event of table 9 with the slot as index.
      - ``store_walk_1`` (the flag against stored parity flips and forwarded writes),
        ``cancel_gen_1`` to ``cancel_gen_3`` and ``cancel_gen_wide`` (no cancel from a bad entry,
-       one event per bad read).
+       one event per bad read), ``gate_cancel_store_parity`` (session and account passes at the
+       top level, event and count against the model).
    * - W3
      - A word of cancelled-slot marks with bad parity reads as none cancelled, so the scan after a
        list parity error cancels again the orders the walk has cancelled, and nothing is logged.
@@ -429,7 +434,8 @@ cases, in the same form.
        of table 15 with the word number as index. The scan also skips the walked orders still in
        the visit queue and those marked after its read of their word.
      - ``cancel_gen_1`` to ``cancel_gen_3`` and ``cancel_gen_wide`` (mark words spoiled during
-       walks and ahead of the scan, no order handed twice in a pass, one event per bad read).
+       walks and ahead of the scan, no order handed twice in a pass, one event per bad read),
+       ``gate_cancel_marks_parity`` (a bad word in a walk and in a scan at the top level).
    * - W4
      - After a list parity error, a session or account pass over a full book scans every
        order-store slot at one slot per free order-store cycle, and only one slot in 8 to 64 holds
