@@ -40,10 +40,10 @@ bind ptg_control ptg_control_cover u_control_cover (
     .rst_n               (rst_n),
     .ports_ready         (status.ports_ready),
     .shadow_hold         (shadow_hold),
-    .report_hold         (report_hold),
+    .report_hold         (u_shadow_bank.report_hold),
     .table_busy          (table_busy),
     .host_parity         (host_parity_event),
-    .report_config_parity(report_parity_hit),
+    .report_config_parity(u_parity_log.report_parity_hit),
     .cancel_parity       (cancel_parity_event),
-    .parity_events       (parity_add_q)
+    .parity_events       (u_parity_log.parity_add_q)
 );
