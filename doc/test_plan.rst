@@ -69,7 +69,7 @@ Rules and cover points
    * - Order ingress, Flow control
      - The notice and audit FIFOs must have room for every message in the pipeline plus one
      - ``ptg_ingress_cover.held_for_notice``, ``ptg_ingress_cover.held_for_audit``
-     - ``gate_cancel_rate``, ``gate_random_2``. Not reached: ``ptg_ingress_cover.held_for_notice``
+     - ``gate_cancel_rate``, ``gate_notice_hold``, ``gate_random_2``
    * - Order ingress, Flow control
      - A message shorter than 48 bytes is followed by a low ``s_order_tready`` until c6
      - ``ptg_ingress_cover.short_message_spacing``
@@ -117,11 +117,11 @@ Rules and cover points
    * - Checks, Parity
      - A report with a bad template, session, account config, exposure, position or throttle entry is not applied and counted invalid
      - ``parity_cg.report_table``, ``ptg_control_cover.report_config_parity_seen``, ``ptg_state_cover.report_parity_rejected``
-     - ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_state_parity``, ``gate_throttle_tables``. Not reached: ``ptg_control_cover.report_config_parity_seen``
+     - ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_report_parity``, ``gate_state_parity``, ``gate_throttle_tables``
    * - Checks, Parity
      - A parity error in the scope lists and in the free list is an event of its own
      - ``ptg_state_cover.list_parity_seen``, ``ptg_state_cover.free_list_parity_seen``
-     - ``gate_cancel_list_parity``. Not reached: ``ptg_state_cover.free_list_parity_seen``
+     - ``gate_cancel_list_parity``, ``gate_free_list_parity``
    * - Checks, Parity
      - A host read of a bad entry is a parity event
      - ``ptg_control_cover.host_read_parity``
@@ -129,7 +129,7 @@ Rules and cover points
    * - Checks, Parity
      - A parity error in the cancel image, cancel template or session entry read by a cancel build is a parity event
      - ``ptg_control_cover.cancel_build_parity``
-     - Not reached: ``ptg_control_cover.cancel_build_parity``
+     - ``gate_cancel_build_parity``
    * - Checks, Parity
      - Events of several sources in one cycle are all counted
      - ``ptg_control_cover.parity_events_together``
@@ -145,7 +145,7 @@ Rules and cover points
    * - Reports
      - Reports may have gaps, and at most one enters the extractor every six cycles
      - ``ptg_ingress_cover.report_gap``, ``ptg_ingress_cover.report_held``
-     - ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default`` and 12 more. Not reached: ``ptg_ingress_cover.report_held``
+     - ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default`` and 13 more
    * - Reports
      - Invalid and unknown reports are counted and change nothing
      - ``ptg_state_cover.report_invalid_seen``, ``ptg_state_cover.report_unknown_seen``
@@ -173,7 +173,7 @@ Rules and cover points
    * - Kill and mass cancel
      - Kills of every scope are set and cleared through ``KILL_CONTROL``, with and without ``MASS_CANCEL``, and scope 3 has no effect
      - ``kill_cg.scope``, ``kill_cg.action``, ``kill_cg.scope_action``, ``ptg_state_cover.kill_with_mass_cancel``, ``ptg_state_cover.kill_scope_three``
-     - ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_features_off``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate`` and 8 more. Not reached: ``ptg_state_cover.kill_scope_three``
+     - ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_features_off``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate`` and 9 more
    * - Kill and mass cancel
      - A kill written in cycle w applies from c0 = w + 4 and not at w + 3
      - ``ptg_state_cover.kill_last_before``, ``ptg_state_cover.kill_first_after``
@@ -181,7 +181,7 @@ Rules and cover points
    * - Kill and mass cancel
      - A report that meets a bad book entry raises the global kill, and one that meets a bad account-side entry raises its account's kill
      - ``ptg_state_cover.kill_raised_global``, ``ptg_state_cover.kill_raised_account``
-     - ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_state_parity``, ``gate_throttle_tables``. Not reached: ``ptg_state_cover.kill_raised_global``
+     - ``gate_cancel_report_store_parity``, ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_state_parity``, ``gate_throttle_tables``
    * - Kill and mass cancel
      - Passes of every scope run, a pass over a scope without live orders ends without a cancel, and a pending scope waits for the running pass
      - ``pass_cg.scope``, ``ptg_pass_cover.pass_without_cancel``, ``ptg_pass_cover.pass_waits_for_pass``
@@ -263,6 +263,15 @@ written. New seeds of the existing tests (``parity``, ``cancel_egress``, ``repor
 stimulus that no existing test produces. They stay listed, so ``make coverage`` fails until tests
 reach them.
 
+Since the control unit was split into the shadow bank, the parity log and the counters, the bind
+of ``ptg_control_cover`` names three signals that Verilator does not find in the control unit
+(``report_hold``, ``report_parity_hit`` and ``parity_add_q``). It creates them as implicit nets and
+stops on the warning, so the top-level testbenches do not build until the bind is carried over to
+the new units. With the ``IMPLICIT`` and ``WIDTHEXPAND`` warnings turned off in a local build,
+``report_config_parity_seen`` was hit by ``gate_report_parity`` once for each bad report, but
+``parity_add_q`` is 1 bit wide at the bind, so ``parity_events_together`` can never be hit.
+``hold_by_report`` was not measured in that build.
+
 .. list-table:: Points not reached
    :header-rows: 1
    :widths: 34 66
@@ -270,28 +279,19 @@ reach them.
    * - Point
      - Stimulus it needs
    * - ``ptg_commit_cover.long_wait``
-     - a report or host state write that waits 6 cycles or more for its commit, with orders,
-       reports and host writes packed closer than any test packs them
-   * - ``ptg_control_cover.cancel_build_parity``
-     - a parity error in a cancel image, cancel template or session entry read by a cancel build
+     - a report or host state write that waits 6 cycles in a row without a served commit. The
+       commit rule of the specification seems to exclude it. Order commits are at least 6 cycles
+       apart, and a waiting entry is served in the first cycle that is 2 or more cycles from every
+       order commit and 2 cycles after the previous served commit. The only cycles barred are the
+       3 around an order commit and the one after a served commit, so the longest run without a
+       serve is 4 cycles. The lead decides whether the point is dropped or its length changed
    * - ``ptg_control_cover.parity_events_together``
-     - parity events of two sources (for example an order and a host read) in one cycle
-   * - ``ptg_control_cover.report_config_parity_seen``
-     - a report whose report template or session entry has a parity error
+     - parity events of two sources (for example an order and a host read) in one cycle, and a
+       bind that carries the 3-bit event count of the parity log
    * - ``ptg_egress_cover.cancel_behind_presented``
      - a cancel that falls due while the first beat of a released message is presented and the
-       egress is stalled
-   * - ``ptg_ingress_cover.held_for_notice``
-     - a notice stream stalled long enough to fill the notice FIFO
-   * - ``ptg_ingress_cover.report_held``
-     - a report whose first beat is offered less than 6 cycles after the previous first beat
-   * - ``ptg_state_cover.free_list_parity_seen``
-     - a bad free-list entry, which cannot be injected at the ports
-   * - ``ptg_state_cover.kill_raised_global``
-     - a report that meets a bad book-index way or order-store entry, which cannot be injected at
-       the ports
-   * - ``ptg_state_cover.kill_scope_three``
-     - a ``KILL_CONTROL`` write with scope 3
+       egress is stalled, which needs order traffic during a pass. No test sends orders during a
+       pass with an egress stall
    * - ``ptg_cancel_builder.sv``, line 122, branch
      - a pass whose lead over its 8-cycle clock falls to its floor, for example a global pass over
        many sessions of one order each
@@ -360,6 +360,21 @@ holes above.
    * - A bad free-list entry is dropped, is one parity event logged as table 14 index 0, and its slot is lost until reset, so the book fills one order short of NUM_ORDERS until a reset
      - Parity; Open-order book
      - ``gate_free_list_parity``
+   * - A ``KILL_CONTROL`` write with scope 3 changes no kill bit, ``KILL_STATUS`` or ``IRQ_STATUS.KILL``, with no kill set, with every scope killed and with only an account killed
+     - Kill and mass cancel
+     - ``gate_kill_scope_three``
+   * - Reports offered back to back start 6 cycles apart when shorter than 6 beats and at the full beat rate otherwise
+     - Reports
+     - ``gate_report_spacing``
+   * - A stopped notice stream holds orders at the message boundary, and every order and notice is delivered once the stream runs again
+     - Order ingress, Flow control
+     - ``gate_notice_hold``
+   * - A report on a bad session entry or a bad report template is invalid and a parity event logged with that table, and valid again once both banks are repaired
+     - Checks, Parity; Reports
+     - ``gate_report_parity``
+   * - A report that meets a bad order-store entry is invalid, is a parity event logged as table 9 with the slot, and raises the global kill, while reports on other orders still apply
+     - Checks, Parity; Kill and mass cancel
+     - ``gate_cancel_report_store_parity``
    * - After every random run the account exposure, positions, order store, book index and scope lists read back equal to the model, at reduced sizes entry by entry in full and at default sizes for every entry the run wrote plus 256 random others per table
      - State and commit order; Open-order book; Exposure and position
      - ``gate_state_random_1``, ``gate_state_random_2``, ``gate_state_random_3``, ``gate_state_random_4``, ``gate_state_random_default``, ``gate_state_random_default_2``

@@ -516,6 +516,9 @@ package ptg_model_pkg;
     bit [4:0] parity_log_table;
     bit [19:0] parity_log_index;
 
+    // order-store slots whose entry a test has given bad parity
+    bit store_bad[int];
+
     int messages;
 
     function new(int num_accounts, int num_instruments, int num_orders, bit mass_cancel_en,
@@ -1413,6 +1416,15 @@ package ptg_model_pkg;
       if (!v.report_valid) return;
       slot = book.find_slot(v.session, v.value[FIELD_CLORDID]);
       if (slot >= 0) o = book.store[slot];
+
+      // the order's account cannot be trusted, so the global kill is raised
+      if (slot >= 0 && store_bad.exists(slot)) begin
+        reports_by_kind[v.kind]++;
+        reports_invalid++;
+        parity_event(TableOrderStore, slot);
+        kill_change(cycle + ReportKillDelay + KillDelay, KILL_GLOBAL, 0, 1'b1, 1'b1);
+        return;
+      end
       if (slot < 0 || (o.ended && v.kind != REPORT_REPLACE_ACK && v.kind != REPORT_REPLACE_REJ)) begin
         v.unknown = 1'b1;
         reports_unknown++;

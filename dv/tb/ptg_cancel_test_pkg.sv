@@ -2215,6 +2215,66 @@ package ptg_cancel_test_pkg;
       finish_cancel_test();
     endtask
 
+    // a report that meets a bad order-store entry raises the global kill and is not applied
+    task test_cancel_report_store_parity();
+      int session = 12;
+      int account = account_pool[2];
+      int instrument = instrument_pool[2];
+      bit [63:0] ticks = order_ticks(session, instrument);
+      bit [63:0] clordids[3];
+      int bad;
+      longint accept;
+      configure(1'b1, 1'b0);
+      egress.ready_percent = 100;
+      notices.ready_percent = 100;
+      audits.ready_percent = 100;
+      reg_write(RegIrqMask, 32'h3);
+      foreach (clordids[i]) begin
+        clordids[i] = new_clordid(session);
+        send(expecting(make_order(session, ORDER_NEW, account, instrument, SideBuy, 64'd200, ticks,
+                                  clordids[i]), REASON_NONE, "resident order"));
+      end
+      settle();
+      bad = model.book.find_slot(session, clordids[1]);
+      if (bad < 0) begin
+        ptg_log::error("the resident order is not in the model's book");
+        return;
+      end
+
+      flip_parity(FlipOrderStore, bad);
+      model.store_bad[bad] = 1'b1;
+      send_report(report_for(session, REPORT_FILL, clordids[1], 50));
+      settle();
+      if (!model.kill_latest(KILL_GLOBAL, 0))
+        ptg_log::error("the model raised no global kill for a report on a bad order-store entry");
+      reg_check(RegKillStatus, {31'b0, model.kill_latest(KILL_GLOBAL, 0)},
+                "KILL_STATUS after a report on a bad order-store entry");
+      reg_check(RegIrqStatus, {29'b0, model.irq_status}, "IRQ_STATUS after a report on a bad order-store entry");
+      check_counters();
+      send(expecting(make_order(session + 1, ORDER_NEW, account_pool[3], instrument, SideBuy, 64'd10,
+                                order_ticks(session + 1, instrument), new_clordid(session + 1)),
+                     REASON_KILLED, "order after the global kill raised by the report"));
+      send_report(report_for(session, REPORT_FILL, clordids[0], 20));
+      settle();
+      check_order_state(session, clordids[0], account, instrument);
+
+      // repaired and cleared, the report applies
+      flip_parity(FlipOrderStore, bad);
+      model.store_bad.delete();
+      kill_write(KILL_GLOBAL, 0, 1'b0, accept);
+      reg_write(RegParityLog, 32'h0);
+      reg_write(RegIrqStatus, 32'h7);
+      settle();
+      send_report(report_for(session, REPORT_FILL, clordids[1], 50));
+      send(expecting(make_order(session + 1, ORDER_NEW, account_pool[3], instrument, SideBuy, 64'd10,
+                                order_ticks(session + 1, instrument), new_clordid(session + 1)),
+                     REASON_NONE, "order after the global kill is cleared"));
+      settle();
+      check_order_state(session, clordids[1], account, instrument);
+      check_kill_state('{account, account_pool[3]}, "at the end");
+      check_counters();
+    endtask
+
     // a COMMIT during a pass switches the cancel image between two builds
     task test_cancel_commit();
       int session = 57;
@@ -2550,6 +2610,7 @@ package ptg_cancel_test_pkg;
         "cancel_long_image": test_cancel_long_image();
         "cancel_upper_layouts": test_cancel_upper_layouts();
         "cancel_random": test_cancel_random(6);
+        "cancel_report_store_parity": test_cancel_report_store_parity();
         default: super.run_state(name, found);
       endcase
     endtask

@@ -1887,6 +1887,223 @@ package ptg_state_test_pkg;
       readback_all(1'b1);
     endtask
 
+    // kill bits and KILL_STATUS as the model has them
+    task check_kill_state(input int accounts[$], input string when);
+      bit [31:0] low = '0;
+      bit [31:0] high = '0;
+      for (int s = 0; s < 32; s++) begin
+        low[s] = model.kill_latest(KILL_SESSION, s);
+        high[s] = model.kill_latest(KILL_SESSION, s + 32);
+      end
+      reg_check(RegKillStatus, {31'b0, model.kill_latest(KILL_GLOBAL, 0)}, {"KILL_STATUS ", when});
+      reg_check(RegSessionKillLow, low, {"SESSION_KILL_LO ", when});
+      reg_check(RegSessionKillHigh, high, {"SESSION_KILL_HI ", when});
+      foreach (accounts[i]) begin
+        reg_write(RegAccountKillIndex, 32'(accounts[i]));
+        reg_check(RegAccountKillState, {31'b0, model.kill_latest(KILL_ACCOUNT, accounts[i])},
+                  $sformatf("ACCOUNT_KILL_STATE of account %0d %s", accounts[i], when));
+      end
+      reg_check(RegIrqStatus, {29'b0, model.irq_status}, {"IRQ_STATUS ", when});
+    endtask
+
+    // kill state read back, then an order that the kills must or must not stop
+    task kill_state_probe(input int accounts[$], input string when, input ptg_stimulus order,
+                          input reason_e reason);
+      settle();
+      check_kill_state(accounts, when);
+      send(expecting(order, reason, {"order ", when}));
+      settle();
+    endtask
+
+    // KILL_CONTROL writes with scope 3 change no kill bit, whatever the state and the id
+    task test_kill_scope_three();
+      int session = 5;
+      int account;
+      int instrument;
+      int accounts[$];
+      bit [63:0] ticks;
+      longint accept;
+      configure(1'b1, 1'b0);
+      account = account_pool[6];
+      instrument = instrument_pool[6];
+      accounts = '{account, account_pool[7], 0, num_accounts - 1};
+      ticks = order_ticks(session, instrument);
+
+      // nothing set
+      for (int set = 0; set < 2; set++)
+        foreach (accounts[i]) kill_write(3, accounts[i], set[0], accept);
+      kill_write(3, session, 1'b1, accept);
+      kill_state_probe(accounts, "after scope 3 writes with no kill set",
+                       make_order(session, ORDER_NEW, account, instrument, SideBuy, 64'd10, ticks,
+                                  new_clordid(session)), REASON_NONE);
+
+      // every scope set, then cleared through scope 3 with the matching ids
+      kill_write(KILL_GLOBAL, 0, 1'b1, accept);
+      kill_write(KILL_SESSION, session, 1'b1, accept);
+      kill_write(KILL_ACCOUNT, account, 1'b1, accept);
+      settle();
+      reg_write(RegIrqStatus, 32'h7);
+      kill_write(3, 0, 1'b0, accept);
+      kill_write(3, session, 1'b0, accept);
+      kill_write(3, account, 1'b0, accept);
+      kill_state_probe(accounts, "after scope 3 clears with every scope killed",
+                       make_order(session, ORDER_NEW, account, instrument, SideBuy, 64'd10, ticks,
+                                  new_clordid(session)), REASON_KILLED);
+
+      // only the account killed, scope 3 sets aimed at the session and the global kill
+      kill_write(KILL_GLOBAL, 0, 1'b0, accept);
+      kill_write(KILL_SESSION, session, 1'b0, accept);
+      settle();
+      reg_write(RegIrqStatus, 32'h7);
+      kill_write(3, session, 1'b1, accept);
+      kill_write(3, 0, 1'b1, accept);
+      kill_state_probe(accounts, "after scope 3 sets with the account killed",
+                       make_order(session + 1, ORDER_NEW, account_pool[7], instrument, SideBuy, 64'd10,
+                                  order_ticks(session + 1, instrument), new_clordid(session + 1)),
+                       REASON_NONE);
+      kill_write(KILL_ACCOUNT, account, 1'b0, accept);
+      settle();
+      check_kill_state(accounts, "at the end");
+      check_counters();
+    endtask
+
+    // reports offered with no idle cycle between them, so that the ingress holds tready low
+    // until six cycles after the previous first beat
+    task test_report_spacing();
+      ptg_stimulus sent[$];
+      int lengths[$];
+      int spaced = 0;
+      configure(1'b1, 1'b0);
+      reports.min_spacing = 0;
+      sb.clear_statistics();
+      for (int i = 0; i < 60; i++) begin
+        int session = rng.below(NUM_SESSIONS);
+        int kind = rng.chance(50) ? REPORT_FILL : REPORT_CANCEL;
+        int shortest = int'(report_template(session, kind).min_length);
+        int length = i % 3 == 0 ? shortest : rng.range(shortest, 64);
+        ptg_stimulus s = clean_report(session, kind, length);
+        // a length the template does not allow is a length fault, which the model decides
+        if (length != shortest) s.expect_reason = -1;
+        s.idle_before = i % 20 == 0 ? 12 : 0;
+        sent.push_back(s);
+        send_report(s, 2);
+      end
+      drain();
+      for (int i = 1; i < sent.size(); i++) begin
+        longint distance = sent[i].c0 - sent[i-1].c0;
+        int beats = sent[i-1].beats();
+        if (sent[i].c0 < 0 || sent[i-1].c0 < 0) begin
+          ptg_log::error($sformatf("report %0d or %0d never started", i - 1, i));
+          continue;
+        end
+        if (sent[i].idle_before > 0) continue;
+        if (distance < FirstBeatSpacing)
+          ptg_log::error($sformatf("report %0d started %0d cycles after report %0d", i, distance, i - 1));
+        if (beats < FirstBeatSpacing && distance == FirstBeatSpacing) spaced++;
+        if (beats >= FirstBeatSpacing && distance != beats)
+          ptg_log::error($sformatf("report %0d of %0d beats held, the next started %0d cycles later",
+                                   i - 1, beats, distance));
+      end
+      $display("reports %0d, cycles with report tvalid high and tready low %0d, back-to-back short reports spaced 6 cycles apart %0d",
+               sb.reports, sb.report_stalls, spaced);
+      if (sb.report_stalls == 0 || spaced == 0)
+        ptg_log::error("no report was held at its first beat");
+      reports.min_spacing = FirstBeatSpacing;
+      check_counters();
+    endtask
+
+    // a notice stream stopped until the ingress holds orders back, then released
+    task test_notice_hold();
+      ptg_stimulus sent[$];
+      int session = 9;
+      int instrument;
+      int accepted = 0;
+      longint accept;
+      configure(1'b1, 1'b0);
+      instrument = instrument_pool[2];
+      egress.ready_percent = 100;
+      audits.ready_percent = 100;
+      notices.ready_percent = 0;
+      sb.clear_statistics();
+      kill_write(KILL_SESSION, session, 1'b1, accept);
+      settle();
+      for (int i = 0; i < 80; i++) begin
+        ptg_stimulus s = make_order(session, ORDER_NEW, account_pool[i % 4], instrument, SideBuy, 64'd10,
+                                    order_ticks(session, instrument), new_clordid(session));
+        s = expecting(s, REASON_KILLED, "order of a killed session with the notice stream stopped");
+        sent.push_back(s);
+        send(s, 100);
+      end
+      repeat (3000) @(posedge vif.clk);
+      foreach (sent[i]) if (sent[i].c0 >= 0) accepted++;
+      $display("orders accepted with the notice stream stopped %0d of %0d, boundary cycles held %0d",
+               accepted, sent.size(), sb.boundary_stalls);
+      if (accepted == 0 || accepted >= sent.size())
+        ptg_log::error($sformatf("%0d of %0d orders accepted with the notice stream stopped", accepted,
+                                 sent.size()));
+      notices.ready_percent = 100;
+      drain();
+      kill_write(KILL_SESSION, session, 1'b0, accept);
+      settle();
+      notices.ready_percent = 30;
+      for (int i = 0; i < 40; i++) begin
+        ptg_stimulus s = make_order(session, ORDER_NEW, account_pool[i % 4], instrument, SideBuy,
+                                    64'(i % 2 == 0 ? 10 : 0), order_ticks(session, instrument),
+                                    new_clordid(session));
+        send(s, 8);
+      end
+      drain();
+      notices.ready_percent = 100;
+      check_counters();
+    endtask
+
+    // a bad session entry and a bad report template, each met by a report
+    task report_parity_case(input int table_id, input int index, input int session,
+                            input bit [31:0] words[$]);
+      ptg_stimulus bad;
+      reg_write(RegParityLog, 32'h0);
+      reg_write(RegIrqStatus, 32'h7);
+      reg_write(RegParityInject, {23'b0, 1'b1, 3'b0, 5'(table_id)});
+      table_write(table_id, index, words);
+      commit_and_settle();
+      bad = clean_report(session, REPORT_FILL, int'(report_template(session, REPORT_FILL).min_length));
+      bad.expect_reason = REASON_PARITY;
+      send_report(bad);
+      send_report(clean_report(session + 1, REPORT_CANCEL,
+                               int'(report_template(session + 1, REPORT_CANCEL).min_length)));
+      drain();
+      reg_check(RegReportsInvalid, model.reports_invalid, "REPORTS_INVALID after a report on a bad entry");
+      reg_check(RegParityCount, model.parity_count, "PARITY_COUNT");
+      reg_check(RegParityLog, model.parity_log(), "PARITY_LOG");
+      reg_check(RegIrqStatus, {29'b0, model.irq_status}, "IRQ_STATUS");
+      if (model.parity_log_table != 5'(table_id))
+        ptg_log::error($sformatf("the model logged table %0d for a report on a bad table %0d entry",
+                                 model.parity_log_table, table_id));
+
+      // repair both banks, and the report is valid again
+      table_write(table_id, index, words);
+      commit_and_settle();
+      table_write(table_id, index, words);
+      send_report(clean_report(session, REPORT_FILL, int'(report_template(session, REPORT_FILL).min_length)));
+      drain();
+      check_counters();
+    endtask
+
+    task test_report_parity();
+      int session = 3;
+      int layout;
+      int template_index;
+      bit [31:0] words[$];
+      configure(1'b1, 1'b0);
+      reg_write(RegIrqMask, 32'h1);
+      layout = traffic.session_layout(session);
+      report_parity_case(TableSessionConfig, session, session, '{{29'b0, 2'(layout), 1'b1}, 32'h0, 32'h0});
+      template_index = traffic.find_template(TableReportTemplate, layout, REPORT_FILL);
+      for (int w = 0; w < 8; w++)
+        words.push_back(template_word(traffic.template_at(TableReportTemplate, template_index), w));
+      report_parity_case(TableReportTemplate, template_index, session, words);
+    endtask
+
     virtual task run_state(input string name, output bit found);
       found = 1'b1;
       case (name)
@@ -1912,6 +2129,10 @@ package ptg_state_test_pkg;
         "free_list_parity": test_free_list_parity();
         "live_count_wrap": test_live_count_wrap();
         "race_unknown": test_race_unknown();
+        "kill_scope_three": test_kill_scope_three();
+        "report_spacing": test_report_spacing();
+        "notice_hold": test_notice_hold();
+        "report_parity": test_report_parity();
         default: found = 1'b0;
       endcase
     endtask
