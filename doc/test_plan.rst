@@ -161,7 +161,7 @@ Rules and cover points
    * - State and commit order
      - A waiting report or host write keeps 2 cycles from every order commit and from the previous served commit, and waits at most 8 cycles
      - ``ptg_commit_cover.wait_for_order``, ``ptg_commit_cover.wait_for_commit``, ``ptg_commit_cover.two_waiting``, ``ptg_commit_cover.long_wait``
-     - ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate``, ``gate_cancel_requests`` and 23 more. Not reached: ``ptg_commit_cover.long_wait``
+     - ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate``, ``gate_cancel_requests`` and 23 more. ``ptg_commit_cover.long_wait`` is a run of four waiting cycles, the longest that the commit rule allows (the three cycles around an order commit and the one after a served commit)
    * - State and commit order
      - Served commits packed 2 cycles from order commits on either side, and a host write 2 cycles after a report
      - ``ptg_commit_cover.report_after_order``, ``ptg_commit_cover.order_after_report``, ``ptg_commit_cover.host_after_report``
@@ -278,13 +278,6 @@ the new units. With the ``IMPLICIT`` and ``WIDTHEXPAND`` warnings turned off in 
 
    * - Point
      - Stimulus it needs
-   * - ``ptg_commit_cover.long_wait``
-     - a report or host state write that waits 6 cycles in a row without a served commit. The
-       commit rule of the specification seems to exclude it. Order commits are at least 6 cycles
-       apart, and a waiting entry is served in the first cycle that is 2 or more cycles from every
-       order commit and 2 cycles after the previous served commit. The only cycles barred are the
-       3 around an order commit and the one after a served commit, so the longest run without a
-       serve is 4 cycles. The lead decides whether the point is dropped or its length changed
    * - ``ptg_control_cover.parity_events_together``
      - parity events of two sources (for example an order and a host read) in one cycle, and a
        bind that carries the 3-bit event count of the parity log

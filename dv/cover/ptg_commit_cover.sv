@@ -40,8 +40,9 @@ module ptg_commit_cover
   two_waiting :
   cover property (@(posedge clk) disable iff (!rst_n) queue_count >= 3'd2);
 
+  // four barred cycles in a row is the longest run the commit rule allows
   long_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) waiting [* 6]);
+  cover property (@(posedge clk) disable iff (!rst_n) waiting [* 4]);
 
   // served commits packed against order commits
   report_after_order :

@@ -1311,6 +1311,11 @@ module tb_ptg_cancel_gen;
     $display("cycle %0d: %0d passes, %0d orders handed, %0d required", cycle, passes, handed_total,
              required_total);
 
+    // a global pass over one more spoiled entry, since the random rounds may visit none
+    fill(live_target / 2);
+    spoil_entry();
+    kill_and_wait(int'(KILL_GLOBAL), 0);
+
     // a link with bad parity ahead of the walker
     fill(live_target / 2);
     for (int attempt = 0; attempt < 10 && parity_events == 0; attempt++) begin
