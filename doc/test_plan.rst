@@ -256,21 +256,12 @@ back through the host interface after the state, throttle and mass-cancel tests.
 Coverage holes
 --------------
 
-The cover points and coverage points below were not reached by the CI list when this plan was
-written. New seeds of the existing tests (``parity``, ``cancel_egress``, ``report_load``,
-``state_random``, ``random``, ``egress_stall``, ``state_parity``, ``kill_timing``,
-``cancel_window`` and ``throttle_tables``) were run and reached none of them, because each needs
-stimulus that no existing test produces. They stay listed, so ``make coverage`` fails until tests
-reach them.
-
-Since the control unit was split into the shadow bank, the parity log and the counters, the bind
-of ``ptg_control_cover`` names three signals that Verilator does not find in the control unit
-(``report_hold``, ``report_parity_hit`` and ``parity_add_q``). It creates them as implicit nets and
-stops on the warning, so the top-level testbenches do not build until the bind is carried over to
-the new units. With the ``IMPLICIT`` and ``WIDTHEXPAND`` warnings turned off in a local build,
-``report_config_parity_seen`` was hit by ``gate_report_parity`` once for each bad report, but
-``parity_add_q`` is 1 bit wide at the bind, so ``parity_events_together`` can never be hit.
-``hold_by_report`` was not measured in that build.
+The points below were not reached by the CI list in the last full instrumented run, so ``make
+coverage`` fails and the coverage report is not yet a step of ``make ci``. The tests
+``gate_kill_scope_three``, ``gate_report_spacing``, ``gate_notice_hold``, ``gate_report_parity``
+and ``gate_cancel_report_store_parity`` were written for five further points
+(``kill_scope_three``, ``report_held``, ``held_for_notice``, ``report_config_parity_seen`` and
+``kill_raised_global``) and hit them in runs of their own, but were not part of that run.
 
 .. list-table:: Points not reached
    :header-rows: 1
@@ -279,18 +270,17 @@ the new units. With the ``IMPLICIT`` and ``WIDTHEXPAND`` warnings turned off in 
    * - Point
      - Stimulus it needs
    * - ``ptg_control_cover.parity_events_together``
-     - parity events of two sources (for example an order and a host read) in one cycle, and a
-       bind that carries the 3-bit event count of the parity log
-   * - ``ptg_egress_cover.cancel_behind_presented``
-     - a cancel that falls due while the first beat of a released message is presented and the
-       egress is stalled, which needs order traffic during a pass. No test sends orders during a
-       pass with an egress stall
+     - parity events of two sources (for example an order-side message and a host read of a bad
+       entry) counted in one cycle
+   * - ``ptg_commit_cover.long_wait``
+     - a report or host state write that waits through four barred cycles in a row, a served
+       commit and then an order commit two cycles later. It was shortened from six cycles, which
+       the commit rule never allows, and has not been measured since
    * - ``ptg_cancel_builder.sv``, line 122, branch
-     - a pass whose lead over its 8-cycle clock falls to its floor, for example a global pass over
-       many sessions of one order each
-   * - ``ptg_scope_lists.sv``, line 152, line
+     - a pass whose lead over its 8-cycle clock falls to its floor
+   * - ``ptg_scope_lists.sv``, lines 155 and 156
      - a host read of the scope lists at an index beyond the table
-   * - ``ptg_scope_lists.sv``, line 452, line
+   * - ``ptg_scope_lists_walk.sv``, lines 189 to 191
      - a list parity error in an account-list head found by the walker
 
 Rules with tests from the verification of mass cancel and of the state core
