@@ -56,47 +56,67 @@ Built and tested:
   order-to-fill ratio window with fill credits, `SESSION_THROTTLE`, `ACCOUNT_THROTTLE` and `RATIO`,
   all in the commit window with forwarding, and the throttle tables 10 and 11, which the host reads
   and writes.
-- Mass cancel: a request queue that releases each pass request and kill by the drain rule, one
-  pending-pass bit per scope, a walker that follows the session and account lists
-  of live orders (with a scan of the order store after a list parity error), a cancel builder that
-  fills each layout's cancel image from its cancel template, cancel insertion at the egress with
-  cancel k of a pass due at the pass start + 8k, audit records of generated cancels,
-  `CANCELS_GENERATED`, the pass bits of `KILL_STATUS` and `IRQ_STATUS.PASS_DONE`. While cancels
-  flow, the ingress leaves room for their audit records, so a pass keeps its rate at full load.
-- Verdict merge of the stateless and state checks with a fixed reason priority, release or drop
-  at the hold-line output, an egress FIFO bypassed when empty, reject notices and audit records.
+- Mass cancel: a request queue that releases every pass request and kill set in write order by
+  the drain rule, never later than 31 cycles after it is due; one pending-pass bit per scope, with
+  a second pass only for a request released after the scope's pass was taken; a walker that
+  follows the session and account lists of live orders at one next-link read per visit, with the
+  next session head prefetched, and counts a kill only once the write that set it is released, so
+  a cancel never leaves ahead of its order; parity checks on every order-store entry and
+  cancelled-slot mark the walker reads; a scan of the order store after a list parity error; a
+  cancel builder that fills each layout's cancel image from its cancel template; cancel insertion
+  at the egress with cancel k of a pass due at the pass start + 8k; audit records of generated
+  cancels, `CANCELS_GENERATED`, the pass bits of `KILL_STATUS` and `IRQ_STATUS.PASS_DONE`. While
+  cancels flow, the ingress leaves room for their audit records, so a pass keeps its rate at full
+  load.
+- Verdict merge of the stateless and state checks with a fixed reason priority and one selection
+  of the logged parity event shared with the sequencer, release or drop at the hold-line output,
+  an egress FIFO bypassed when empty, reject notices and audit records.
 - AXI4-Lite registers, indirect table access to every table including the state tables, shadow
-  banks with atomic commit and a shadow hold that covers reports started before the commit, parity on every table with injection, logging and fail-closed
-  rejects, per-reason and report counters, and the reset init sweep.
+  banks with atomic commit and a shadow hold that covers reports started before the commit for as
+  long as they run, parity on every table with injection, logging and fail-closed rejects,
+  per-reason and report counters, and the reset init sweep.
 
 ## Layout
 
 | Folder | Content |
 | --- | --- |
 | `rtl/` | RTL, file list `ptg_gate.f`, bound checkers in `chk/` (list `ptg_chk.f`), interfaces in `if/`, lint waivers in `lint/` |
-| `dv/` | reference model, top-level testbench, unit testbenches, test list, test inputs in `tests/cases/`, formal harnesses in `formal/` |
-| `doc/` | interface specification (`interface.rst`), state-core design (`state_core.rst`), design review and formal proofs (`formal.rst`) |
+| `dv/` | reference model, top-level testbench, unit testbenches, test list, test inputs in `tests/cases/`, cover modules and coverage exclusions in `cover/`, formal harnesses in `formal/`, mutant table in `mutants/` |
+| `doc/` | interface specification (`interface.rst`), state-core design (`state_core.rst`), design review, test plan (`test_plan.rst`) and formal proofs (`formal.rst`) |
 | `syn/` | ASAP7 synthesis and layout configuration, timing script, elaboration script |
 | `sw/` | C register header |
-| `scripts/` | test runner, mutation flow, formal proof runner, hash table generator, register header check |
+| `scripts/` | test runner, coverage report, formal proof runner, mutation flow, per-unit area table, hash table generator, register header check |
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`, and the OpenROAD flow
-scripts for synthesis and layout. The test command is:
+The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys, and the
+OpenROAD flow scripts for synthesis and layout. The test command is:
 
 ```
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall`, slang and Verible on the default build and the build with
-every optional feature left out), `make elab` (Yosys reads the whole design and fails on latches,
-combinational loops, undriven or multiply driven nets), the mutation run of the landed units
-(`make mutants`) and `make test` (unit and top-level tests, ending with a line
-`N passed, N failed`). `make book-full` runs the BOOK_FULL measurement alone. `make formal` runs
-the SymbiYosys proofs of the hold line, FIFO, free list, sequencer and egress, one line per proof
-(see Formal Proofs). `make synth` and `make pnr` run the ASAP7 flow, and `make sta` times the
-netlist of `make synth` at the slow corner with ideal clocks. None of the three is part of CI.
+It first runs `make lint` (Verilator `-Wall`, slang and Verible on the default build and the build
+with every optional feature left out), `make elab` (Yosys reads the whole design and fails on
+latches, combinational loops, undriven or multiply driven nets) and `make formal` (the SymbiYosys
+proofs of the hold line, FIFO, free list, sequencer and egress, one line per proof) side by side,
+then the mutation run (`make mutants`), then `make test` (unit and top-level tests). Every step
+runs even when an earlier one fails, the wall and CPU time of each step is printed, and the last
+line is the test summary `N passed, N failed`. `JOBS` sets the number of parallel jobs (all cores
+by default).
+
+Every testbench is built with Verilator line, branch and user coverage, and one build serves both
+the tests and the coverage report. The test runner starts the builds and runs with the longest
+path first, taken from the times of the last run in the build folder. `make coverage` runs the
+tests and reports line and branch coverage per RTL unit and for the block, and checks the cover
+points of the test plan. It fails under 90% of lines or of branches for the block, or when a cover
+point is never hit. `make coverage-report` reports on the data of the last `make test`. The
+coverage report is not yet a step of `make ci` (see Known issues).
+
+`make book-full` runs the BOOK_FULL measurement alone. `make synth` and `make pnr` run the ASAP7
+flow, `make sta` times the netlist of `make synth` at the slow corner with ideal clocks, and `make
+synth-units` synthesizes the design with its hierarchy kept and prints cells, flops and macros per
+top-level unit. None of these is part of CI.
 
 ## Measured results
 
@@ -108,9 +128,15 @@ netlist of `make synth` at the slow corner with ideal clocks. None of the three 
 | Return to exact latency after an egress stall of 1, 7 or 40 cycles under full load | every later message at 32 | first exact message 65 to 69 cycles after the stall ends, every later one exact | `make test` (`gate_latency_recovery`) |
 | BOOK_FULL rejects among 65,536 new orders with random keys, default sizes | | 0 of 65,536, every verdict equal to the model | `make book-full` (`gate_book_full`) |
 | Cancel interval of a mass-cancel pass at default sizes, 48-byte orders back to back on the other sessions (all rejected with `KILLED`), reports at full rate | one cancel every 8 cycles | 8.000 cycles mean, 8 minimum and maximum, over 1,024 intervals of a session pass and 2,345 of a global pass, every cancel at exactly the first cancel + 8k | `make test` (`gate_cancel_rate`) |
+| Cancel interval of a global pass over 64 sessions of one live order each, and of an account pass over one order in each of the 64 sessions, default sizes | one cancel every 8 cycles | 8.000 cycles over 63 intervals in both, every cancel at exactly the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
-| Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +439.9 ps, 0 of 197,078 endpoints failing, 0 slew or capacitance violations (1,037,205 cells, 1,008 macros) | `make synth`, `make sta` |
-| Planted RTL faults caught | all drawn rows | 28 of 28 must-kill rows: 17 in the stateless units, 6 in exposure, position and scope lists, 4 in the book, 1 in the kill unit; 2 book rows waived. The two later kill-unit rows (m035, m036) were run alone with the first kill row and all three were killed | `make mutants` |
+| Cancel interval of the walker alone, the builder taking cancel k at the first + 8k and the order store free two cycles in six: 64 sessions of one order, one order in each session under one account, session, account and global passes over a full book of 4,096 orders, a global pass that meets a bad session head and goes on as a scan, and a global scan after a list parity error | one cancel every 8 cycles | 8.00 cycles mean and 8 longest in every shape, no cancel later than the first + 8k | `make test` (`cancel_gen_shapes`) |
+| Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +439.9 ps, 0 of 197,078 endpoints failing, 0 slew or capacitance violations (1,037,205 cells, 1,008 macros), on the RTL before the kill request queue, the walker prefetch and the unit splits | `make synth`, `make sta` |
+| Line coverage of the RTL units, whole block | 90% | 99.8%, 905 of 907 points (12 left out with reasons), over the 132 passing tests of the list without its five newest tests | `make coverage` (report of that run) |
+| Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,333 of 1,334 points, same run | `make coverage` (report of that run) |
+| Cover points of the test plan hit | all | 77 of 84 in the same run. The five newest tests hit five more in runs of their own. `parity_events_together` and `long_wait` are unreached, so `make coverage` fails | `make coverage` (report of that run) |
+| Formal proofs at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in the formal proofs document) | every proof passes | 9 of 9 pass, the longest (sequencer, pdr) in 73 s | `make formal` |
+| Planted RTL faults caught | all must-kill rows | 51 of 51 must-kill rows killed (the table holds 54 rows, 27 in control logic, with 2 book rows waived and 1 throttle row pending, see Known issues) | `make mutants` |
 
 The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
 random multi-session tests (`gate_random_1` to `gate_random_3`, both layouts, random egress
@@ -118,72 +144,114 @@ ready). In the state-core random tests (`gate_state_random_1` to `gate_state_ran
 exchange model answers every released message with acks, partial and full fills, unsolicited
 cancels, rejects and replace replies after random delays, and after each run the account exposure,
 the position table, every order-store slot, the book index and the scope lists read back through
-AXI4-Lite equal the model entry by entry. The same run at default sizes (`gate_state_random_default`
-and `_default_2`) reads back every entry that the run wrote and 256 others per table drawn at
-random, because a full read of 65,536 slots and 131,072 index ways would take far longer than CI
-allows. The throttle tests (`gate_throttle_*`, `gate_ratio_*`)
-compare every verdict, notice, audit record and counter with the model and read back every entry of
-tables 10 and 11 after each run. The mass-cancel tests (`gate_cancel_*`) have the exchange model
-confirm every generated cancel and then read the state back, and they check that per session the
-egress equals the ingress minus rejects plus generated cancels.
+AXI4-Lite equal the model entry by entry. The same run at default sizes
+(`gate_state_random_default` and `gate_state_random_default_2`) reads back every entry that the
+run wrote and 256 others per table drawn at random. The throttle tests (`gate_throttle_*`,
+`gate_ratio_*`) compare every verdict, notice, audit record and counter with the model and read
+back every entry of tables 10 and 11 after each run. The mass-cancel tests (`gate_cancel_*`) have
+the exchange model confirm every generated cancel and then read the state back, and they check
+that per session the egress equals the ingress minus rejects plus generated cancels.
+`gate_cancel_kill_stream` predicts every pass of kill writes 2 to 10 cycles apart across scopes
+from the release and choice rules, and `gate_cancel_release_race` checks review case T3 at the
+egress.
+
+### Area per unit
+
+Cells (macros included), flops and macros per top-level unit instance at default sizes, from a
+synthesis run that keeps the hierarchy (`make synth-units`), so no logic is optimized across unit
+boundaries. The framers, egress, notice and audit logic outside their FIFOs is flattened into the
+top level by the flow. The figures are those of the RTL before the kill request queue, the walker
+prefetch and the unit splits. That run wrote its statistics and then stopped at the flow's final
+netlist check on the walker's pass-start signal, which two modules drove through one interface
+(fixed since). A run on the current RTL had spent 35 minutes mapping the kill unit alone and had
+not finished when these figures were written.
+
+| Unit instance | Cells | Flops | Macros |
+| --- | ---: | ---: | ---: |
+| `u_control` | 243,283 | 32,977 | 0 |
+| `u_book` | 202,268 | 27,898 | 576 |
+| `u_kill` | 128,571 | 17,738 | 0 |
+| `g_mass_cancel.u_cancel_builder` | 81,546 | 9,190 | 0 |
+| `u_position` | 80,747 | 11,692 | 40 |
+| `u_order_extractor` | 70,587 | 4,050 | 0 |
+| `u_report_extractor` | 69,854 | 4,061 | 0 |
+| `u_throttle` | 59,508 | 9,466 | 10 |
+| `u_scope_lists` | 41,499 | 5,767 | 130 |
+| `g_mass_cancel.u_cancel_gen` | 30,032 | 5,258 | 8 |
+| `u_checks` | 29,144 | 2,727 | 0 |
+| `u_egress.u_fifo` | 27,940 | 5,075 | 0 |
+| `u_audit.g_audit.u_fifo` | 24,321 | 4,621 | 0 |
+| `u_exposure` | 23,450 | 3,247 | 12 |
+| `u_lookup` | 14,302 | 3,459 | 232 |
+| `u_hold_line` | 13,051 | 2,671 | 0 |
+| `u_notice.u_fifo` | 6,921 | 1,274 | 0 |
+| `(top level, flattened units)` | 4,307 | 629 | 0 |
+| `u_verdict` | 2,356 | 692 | 0 |
+| whole block | 1,153,687 | 152,492 | 1,008 |
 
 ## Known issues
 
-- A report that stops in mid-message and never ends holds the report-side shadow hold, and with it
-  `TABLE_BUSY` of a banked write, until its `tlast` arrives or reset, as the specification states
-  (review case T8). While such a write waits, every other table command answers `SLVERR`, so
-  software must check `STATUS.SHADOW_HOLD` before a banked write if it needs the state tables
-  during the hold.
-- The walker does not check the parity of the order-store entries it reads. A parity error in the
-  walker's own record of cancelled slots reads as "none cancelled", so a scan after a list parity
-  error can cancel such an order twice in one pass, and the error is not logged.
-- A global pass over sessions that each hold one live order takes about 10 cycles per visit (a head
-  read and a next read), so over 64 such sessions it falls about 128 cycles behind its 8-cycle
-  clock.
-- When 32 kill requests wait in the queue, further requests join an overflow set that is released
-  with the rule of its newest request, so those requests wait for later writes (review case T16).
-  With one write every second cycle this needs the drain to hold a request 67 cycles or more
-  after its write.
+- After a list parity error, a session or account pass scans every order-store slot at one slot per
+  free order-store cycle, and only one slot in 8 to 64 holds an order of its scope, so such a pass
+  runs at 25 to 230 cycles per cancel over a full book instead of 8 (`cancel_gen_scan_scope`,
+  listed as a known-issue test, review case W4). A global scan keeps the rate. A fix needs a record
+  of live slots per scope that does not depend on the lists.
+- Each pass keeps one cancel every 8 cycles, but separate passes follow one another at the
+  walker's turnaround: 32 account passes of one order each take 25.0 cycles per pass in
+  `gate_cancel_rate`. The specification sets no interval between passes.
+- When 32 kill requests wait in the request queue, further requests join an overflow set that is
+  released with the rule of its newest request, so those requests wait for later writes (review
+  case T16). With one write every second cycle this needs the drain to hold a request 67 cycles or
+  more after its write.
+- A report that stops in mid-message holds the report-side shadow hold, and with it a banked table
+  write, until its `tlast` arrives or reset, as the specification states (review case T8). While
+  such a write waits, every other table command answers `SLVERR`, so software checks
+  `STATUS.SHADOW_HOLD` before a banked write when it may need the state tables meanwhile.
 - During a pass the ingress slows to what the egress and the audit stream leave (about one
   48-byte message in 13 cycles at full load), and a cancel image of 57 bytes or more holds
   released messages back until the pass ends, as the specification states.
-- Timing is measured after synthesis only, without placement, wire delay or a clock tree (`make
-  sta`). Layout (`make pnr`) and coverage have not been run. The formal proofs of the free list
-  and egress are bounded (`make formal`, see Formal Proofs).
-- CI runs well past its ten-minute aim. On this 8-core machine, shared with a synthesis run,
-  `make lint` and `make elab` took about 8 minutes, `make mutants` about 9 and `make test` about
-  15. The testbenches now build with light C++ optimization, which more than halves the build of a
-  top-level testbench, and that is the only step taken so far.
+- Timing is measured after synthesis only, without placement, wire delay or a clock tree, and the
+  full-size timing run (`make synth`, `make sta`) has not been repeated since the kill request
+  queue (about 4,000 more flops in the kill unit, and a compare of the visited order's scopes with
+  all 32 queue entries), the walker prefetch and the unit splits. The slow mapping of the new kill
+  unit in `make synth-units` suggests that its timing needs checking first. Layout (`make pnr`) and
+  the netlist test have not been run.
 - The template and session read selects that the extractors drive into the table access are single
   wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack, but
   placement may change that.
+- `make ci` took 38 minutes on this 8-core machine in a clean clone (static checks 75 s, mutants
+  1,110 s, tests 1,117 s, with a synthesis run beside it), 14,580 CPU seconds in all. On 2 cores
+  that is at least 121 minutes, past the 120 minutes CI allows, so a 2-core machine cannot run it
+  yet. It was not run on 2 cores. The mutation run and the test builds take most of the time, and
+  the unit testbenches have not yet been folded into top-level tests.
 - State read-back is compared with the model in full at reduced table sizes. At default sizes it
   covers the throttle tables, a sample of the book in the mass-cancel tests, the written entries
-  and a random sample in `gate_state_random_default`, and the pair and its account in
-  `gate_live_count_wrap`. The other default-size tests compare verdicts and counters.
+  and 256 random others per table in `gate_state_random_default`, and the pair and its account in
+  `gate_live_count_wrap`, because a full read of 65,536 slots and 131,072 index ways takes far
+  longer than CI allows.
 - The set of orders a pass cancels is exact in the tests only because they keep in-scope orders
-  quiet during a pass, since the visit cycle is not visible at the ports. The tests do not cover a
-  parity error in a cancel image, cancel template or session entry during a build, a `COMMIT`
-  during a pass, cancel images of 57 bytes or more, or layout 2 and 3 sessions. Each mass-cancel
-  and directed throttle test runs one seed. The ingress hold while cancel records need audit room
-  is counted but not predicted by the scoreboard, and `STATUS.SHADOW_HOLD` is checked with a few
-  cycles of tolerance around a held report's ready cycle.
-- Parity errors in the book index, the order store and the free list cannot be injected at the
-  ports (injection reaches host-writable tables only). The book unit test forces them in the RAM
-  models, `gate_free_list_parity` inverts the parity of a free-list word through a checker bound
-  into the free list, and the mass-cancel test flips a scope-list link in its RAM model.
+  quiet during a pass, since the visit cycle is not visible at the ports. How often the scan after
+  a list parity error reads a bad word of the walker's record is not specified, so
+  `gate_cancel_marks_parity` checks the count of its parity events as a range. The ingress hold
+  while cancel records need audit room is counted but not predicted by the scoreboard.
+- Parity errors in the book index, the order store, the free list and the walker's record cannot
+  be injected at the ports (injection reaches host-writable tables only). The tests force them in
+  the RAM models, or through a checker bound into the free list.
 - Under the race rule the gate may apply a report or count it as unknown. `gate_race_unknown`
   accepts either outcome and checks the counters and the state read back against the outcome the
-  gate chose, so it does not pin down which one the gate takes.
-- The write queues of the book index, the order store and the free list repeat one structure that a
-  shared module could serve. `ptg_scope_lists.sv` is above the usual split size of about 600 lines
-  of logic.
-- Each 65,536 x 17-bit scope-list link table fills only half of the width of its 2,048 x 39 macros.
+  gate chose.
 - `book_full_size`, the book unit test at default sizes, takes about 500 s of CPU time, most of it
-  in its final read of all 196,608 entries of tables 9 and 12. That is close to the 600 s test
-  time-out, and on a loaded machine its wall time exceeds it (1,408 s in its last passing run). The
-  book testbench builds without C++ optimization, because one of its trigger functions is a single
-  15 MB unit that gcc took more than half an hour to optimize.
-- Two of the six mutant rows drawn in the book units survived their test and are waived with their
-  reasons in the mutant table (the fault loads a queue position that is never read, and an early
-  sweep flag that the prefetch count masks). No equivalence proof was run for them.
+  in its final read of all 196,608 entries of tables 9 and 12, close to the 600 s test time-out of
+  `make test`. The book testbench builds without C++ optimization, because one of its trigger
+  functions is a single 15 MB unit that gcc took more than half an hour to optimize.
+- Mutant row m042 (the bank bit that the throttle drives to its account table, which has no banks)
+  survives `throttle_1` and stays pending, because no unit reads that bit. No equivalence proof has
+  been run for it. Two book rows stay waived with their reasons in the mutant table, also without
+  an equivalence proof.
+- The free-list and egress proofs are bounded (depths 40, 40 and 18 after reset), and no proof
+  covers liveness, a second reset, parity errors or the egress drain strobes (see the formal proofs
+  document).
+- `make coverage` fails, because two cover points of the test plan (`parity_events_together` and
+  `long_wait`) are not reached, and a few line and branch points are not reached either (see the
+  test plan's coverage holes). The coverage report is therefore not yet a step of `make ci`. The
+  line and branch figures are far above the 90% threshold.
