@@ -30,6 +30,7 @@ module tb_ptg_book
   localparam int NumAccountsUsed = 6;
   localparam int NumInstrumentsUsed = 6;
   localparam int HotKeysPerGroup = 16;
+  localparam int SampleReads = 2000;
 
   logic clk;
   logic rst_n;
@@ -580,6 +581,29 @@ module tb_ptg_book
     return data === snapshot.data;
   endfunction
 
+  function automatic string entry_text(table_e table_id, logic [STAGING_WIDTH-1:0] data);
+    if (table_id == TABLE_ORDER_STORE)
+      return store_text(order_entry_t'(data[ORDER_ENTRY_WIDTH-1:0]));
+    return way_text(book_way_t'(data[BOOK_WAY_WIDTH-1:0]));
+  endfunction
+
+  function automatic void mismatch(string source, table_e table_id, int index,
+                                    logic [STAGING_WIDTH-1:0] data, bit parity,
+                                    snapshot_t expected, string category);
+    fail_message($sformatf(
+                 "%s of table %0d entry %0d: got %s parity %0b, expected %s parity %0b written %0b loose %0b",
+                 source,
+                 int'(table_id),
+                 index,
+                 entry_text(table_id, data),
+                 parity,
+                 entry_text(table_id, expected.data),
+                 expected.parity,
+                 expected.written,
+                 expected.loose
+                 ), category);
+  endfunction
+
   task automatic host_begin(table_e table_id, int index);
     host_active  = 1'b1;
     host_acked   = 1'b0;
@@ -625,41 +649,9 @@ module tb_ptg_book
     if (host_parity)
       note(host_table == TABLE_ORDER_STORE ? "host_parity_store" : "host_parity_index");
     if (traffic_on) note("host_read_in_traffic");
-    if (!matched) begin
-      snapshot_t expected = host_snapshots[baseline];
-      if (host_table == TABLE_ORDER_STORE)
-        fail_message($sformatf(
-                     "host read of table 9 entry %0d (request %0d, ack %0d): got %s parity %0b, expected %s parity %0b written %0b loose %0b",
-                     host_index,
-                     host_request,
-                     host_ack,
-                     store_text(
-                         order_entry_t'(host_data[ORDER_ENTRY_WIDTH-1:0])
-                     ),
-                     host_parity,
-                     store_text(
-                         order_entry_t'(expected.data[ORDER_ENTRY_WIDTH-1:0])
-                     ),
-                     expected.parity,
-                     expected.written,
-                     expected.loose
-                     ), "host_compare");
-      else
-        fail_message($sformatf(
-                     "host read of table 12 entry %0d (request %0d, ack %0d): got %s parity %0b, expected %s parity %0b",
-                     host_index,
-                     host_request,
-                     host_ack,
-                     way_text(
-                         book_way_t'(host_data[BOOK_WAY_WIDTH-1:0])
-                     ),
-                     host_parity,
-                     way_text(
-                         book_way_t'(expected.data[BOOK_WAY_WIDTH-1:0])
-                     ),
-                     expected.parity
-                     ), "host_compare");
-    end
+    if (!matched)
+      mismatch($sformatf("host read (request %0d, ack %0d)", host_request, host_ack), host_table,
+               host_index, host_data, host_parity, host_snapshots[baseline], "host_compare");
   endtask
 
   // monitor part, before the model step
@@ -1352,18 +1344,29 @@ module tb_ptg_book
   // apply has been driven and has settled
   localparam realtime ListSettle = 0.5ns;
 
-  task automatic step();
+  // The work of a cycle is written once, in this process, and the sequence below only waits for
+  // it, because each call of a task is inlined by the simulator.
+  bit stepping;
+  event cycle_done;
+
+  always @(negedge clk) begin : p_cycle
     outcome_c at_c2;
-    @(negedge clk);
-    cycle++;
-    at_c2 = operation_at(cycle - 2);
-    monitor();
-    model_step();
-    host_track();
-    drive();
-    host_drive();
-    #(ListSettle);
-    check_list(at_c2);
+    if (stepping) begin
+      cycle++;
+      at_c2 = operation_at(cycle - 2);
+      monitor();
+      model_step();
+      host_track();
+      drive();
+      host_drive();
+      #(ListSettle);
+      check_list(at_c2);
+      ->cycle_done;
+    end
+  end
+
+  task automatic step();
+    @(cycle_done);
   endtask
 
   function automatic bit idle();
@@ -1388,6 +1391,54 @@ module tb_ptg_book
     for (int slot = 0; slot < NUM_ORDERS; slot++) read_entry(TABLE_ORDER_STORE, slot);
     for (int index = 0; index < WayEntries; index++) read_entry(TABLE_BOOK_INDEX, index);
     $display("book: %s read of tables 9 and 12, %0d entries, %0d mismatches", label,
+             NUM_ORDERS + WayEntries, failed - failed_before);
+  endtask
+
+  // At default sizes a host read of every entry would take most of the run, so the host port
+  // reads every entry the model wrote and a random sample, and the RAM compare covers the rest.
+  task automatic read_sample(string label);
+    int failed_before = failed;
+    int written = 0;
+    foreach (model.store_written[slot]) begin
+      if (model.store_written[slot]) begin
+        read_entry(TABLE_ORDER_STORE, slot);
+        written++;
+      end
+    end
+    foreach (model.way_written[index]) begin
+      if (model.way_written[index]) begin
+        read_entry(TABLE_BOOK_INDEX, index);
+        written++;
+      end
+    end
+    for (int count = 0; count < SampleReads; count++) begin
+      read_entry(TABLE_ORDER_STORE, $urandom_range(NUM_ORDERS - 1, 0));
+      read_entry(TABLE_BOOK_INDEX, $urandom_range(WayEntries - 1, 0));
+    end
+    $display("book: %s read of tables 9 and 12, %0d written and %0d random entries, %0d mismatches",
+             label, written, 2 * SampleReads, failed - failed_before);
+  endtask
+
+  // every entry of tables 9 and 12 straight from the RAM arrays, with no write left in a queue
+  task automatic compare_rams(string label);
+    int failed_before = failed;
+    if (u_dut.u_store.queue_count !== '0 || u_dut.u_index.queue_count !== '0)
+      fail_message($sformatf("%s RAM compare with writes still queued", label), "compare_rams");
+    for (int slot = 0; slot < NUM_ORDERS; slot++) begin
+      logic [StoreWordWidth-1:0] word = u_dut.u_store.u_ram.g_flop.mem[slot];
+      logic [STAGING_WIDTH-1:0] data = STAGING_WIDTH'(word[StoreWordWidth-2:0]);
+      snapshot_t expected = take_snapshot(TABLE_ORDER_STORE, slot);
+      if (!snapshot_matches(TABLE_ORDER_STORE, expected, data, ^word))
+        mismatch("RAM compare", TABLE_ORDER_STORE, slot, data, ^word, expected, "compare_rams");
+    end
+    for (int index = 0; index < WayEntries; index++) begin
+      logic [WayWordWidth-1:0] word = read_way_ram(index);
+      logic [STAGING_WIDTH-1:0] data = STAGING_WIDTH'(word[WayWordWidth-2:0]);
+      snapshot_t expected = take_snapshot(TABLE_BOOK_INDEX, index);
+      if (!snapshot_matches(TABLE_BOOK_INDEX, expected, data, ^word))
+        mismatch("RAM compare", TABLE_BOOK_INDEX, index, data, ^word, expected, "compare_rams");
+    end
+    $display("book: %s RAM compare of tables 9 and 12, %0d entries, %0d mismatches", label,
              NUM_ORDERS + WayEntries, failed - failed_before);
   endtask
 
@@ -1475,14 +1526,14 @@ module tb_ptg_book
     $display("book: init sweep done after %0d cycles", init_cycles);
     host_idle = 1;
 
+    // enabled between edges, so that the cycle process first runs at the next falling edge
+    #(ListSettle);
+    stepping = 1'b1;
+
     // every entry reads as zero after the sweep
     if (!full_size) read_all("initial");
-    else begin
-      for (int count = 0; count < 2000; count++) begin
-        read_entry(TABLE_ORDER_STORE, $urandom_range(NUM_ORDERS - 1, 0));
-        read_entry(TABLE_BOOK_INDEX, $urandom_range(WayEntries - 1, 0));
-      end
-    end
+    else read_sample("initial");
+    compare_rams("initial");
 
     // traffic rounds, each with a parity episode in the middle
     rounds = full_size ? 2 : 4;
@@ -1509,7 +1560,9 @@ module tb_ptg_book
     quiesce();
     read_forced_bad(TABLE_BOOK_INDEX, $urandom_range(WayEntries - 1, 0));
     read_forced_bad(TABLE_ORDER_STORE, $urandom_range(NUM_ORDERS - 1, 0));
-    read_all("final");
+    compare_rams("final");
+    if (!full_size) read_all("final");
+    else read_sample("final");
 
     // every bad free-list word the queue has passed was dropped with one event
     begin
