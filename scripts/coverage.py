@@ -14,7 +14,7 @@ KINDS = ("line", "branch")
 COVER_NAME = re.compile(r"``((?:ptg_\w+_cover|\w+_cg)\.\w+)``")
 
 
-def read_results(build_dir, tests):
+def read_results(build_dir):
     path = os.path.join(build_dir, "results.tsv")
     if not os.path.isfile(path):
         sys.exit(f"error: {path} is missing, run make test first")
@@ -23,11 +23,7 @@ def read_results(build_dir, tests):
         next(handle)
         for line in handle:
             name, build, status, result = line.rstrip("\n").split("\t")
-            results[name] = (build, status, result)
-    unrun = [name for name in tests if name not in results]
-    if unrun:
-        sys.exit(f"error: {len(unrun)} listed tests have no result ({', '.join(unrun[:5])}), "
-                 "run the whole list with make test")
+            results[name] = (build_dir, build, status, result)
     return results
 
 
@@ -89,18 +85,46 @@ def read_points(path):
 
 
 def read_exclusions(path):
+    """Entries of file, kind and line text, each followed by its reason on indented lines."""
     exclusions = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
-            text = line.strip()
-            if not text or text.startswith("#"):
+            text = line.rstrip("\n")
+            if not text.strip() or text.lstrip().startswith("#"):
                 continue
-            fields = text.split(None, 3)
-            if len(fields) < 4 or fields[2] not in KINDS:
-                sys.exit(f"error: {path}:{number}: expected file, line, kind "
-                         f"({' or '.join(KINDS)}) and reason")
-            exclusions.append((fields[0], int(fields[1]), fields[2], number))
+            if text[0].isspace():
+                if not exclusions:
+                    sys.exit(f"error: {path}:{number}: reason without an entry")
+                exclusions[-1]["reason"] += " " + text.strip()
+                continue
+            fields = text.split(None, 2)
+            if len(fields) < 3 or fields[1] not in KINDS:
+                sys.exit(f"error: {path}:{number}: expected file, kind ({' or '.join(KINDS)}) "
+                         "and line text")
+            exclusions.append({"file": fields[0], "kind": fields[1], "text": fields[2].strip(),
+                               "reason": "", "number": number})
+    for entry in exclusions:
+        if not entry["reason"]:
+            sys.exit(f"error: {path}:{entry['number']}: no reason given")
     return exclusions
+
+
+def place_exclusions(exclusions, path, errors):
+    """Line number of each entry: the one line whose text, or whose trailing comment, it gives."""
+    for entry in exclusions:
+        source = os.path.join(ROOT, entry["file"])
+        if not os.path.isfile(source):
+            errors.append(f"{path}:{entry['number']}: {entry['file']} does not exist")
+            continue
+        with open(source, encoding="latin-1") as handle:
+            lines = [number for number, line in enumerate(handle, 1)
+                     if line.strip() == entry["text"]
+                     or line.rstrip().endswith("// " + entry["text"])]
+        if len(lines) != 1:
+            errors.append(f"{path}:{entry['number']}: '{entry['text']}' matches "
+                          f"{len(lines) or 'no'} lines of {entry['file']}")
+        else:
+            entry["line"] = lines[0]
 
 
 def percent(hit, total):
@@ -113,21 +137,30 @@ def main():
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "list.txt"))
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "cover", "exclusions.txt"))
     parser.add_argument("--plan", default=os.path.join(ROOT, "doc", "test_plan.rst"))
+    parser.add_argument("--also", action="append", default=[], metavar="BUILD_DIR",
+                        help="a further build folder of the same RTL, whose results replace those "
+                             "of the folders before it; the report goes to the last folder")
     parser.add_argument("--by-test", action="store_true",
                         help="list the passing tests that reach each cover point")
     args = parser.parse_args()
-    build_dir = os.path.abspath(args.build_dir)
-    out = os.path.join(build_dir, "coverage")
+    folders = [os.path.abspath(folder) for folder in [args.build_dir, *args.also]]
+    out = os.path.join(folders[-1], "coverage")
     os.makedirs(out, exist_ok=True)
 
     # data of every passing test
     tests = listed_tests(args.list)
-    results = read_results(build_dir, tests)
+    results = {}
+    for folder in folders:
+        results.update(read_results(folder))
+    unrun = [name for name in tests if name not in results]
+    if unrun:
+        sys.exit(f"error: {len(unrun)} listed tests have no result ({', '.join(unrun[:5])}), "
+                 "run the whole list with make test")
     files, errors = [], []
     for name in tests:
-        build, status, result = results[name]
-        data = os.path.join(build_dir, "run", name, "coverage.dat")
-        binary = os.path.join(build_dir, build, "obj", "sim")
+        folder, build, status, result = results[name]
+        data = os.path.join(folder, "run", name, "coverage.dat")
+        binary = os.path.join(folder, build, "obj", "sim")
         if result != "pass":
             print(f"not counted: {name} ({status}) did not pass")
         elif not os.path.isfile(data):
@@ -164,6 +197,9 @@ def main():
 
     # line and branch points of the RTL units, less the exclusions
     exclusions = read_exclusions(args.exclusions)
+    place_exclusions(exclusions, args.exclusions, errors)
+    excluded = {(entry["file"], entry["line"], entry["kind"]): entry
+                for entry in exclusions if "line" in entry}
     used = set()
     units = collections.defaultdict(lambda: {kind: [0, 0] for kind in KINDS})
     for key, count in points.items():
@@ -172,16 +208,15 @@ def main():
         kind, path, line = key[0], key[1], key[2]
         if not path.startswith("rtl/") or path.startswith("rtl/chk/"):
             continue
-        match = [number for file, first, what, number in exclusions
-                 if file == path and first == line and what == kind]
-        if match:
-            used.update(match)
+        if (path, line, kind) in excluded:
+            used.add((path, line, kind))
             continue
         units[path][kind][1] += 1
         units[path][kind][0] += count > 0
-    stale = [number for *_, number in exclusions if number not in used]
-    for number in stale:
-        errors.append(f"{args.exclusions}:{number} matches no coverage point")
+    for place, entry in excluded.items():
+        if place not in used:
+            errors.append(f"{args.exclusions}:{entry['number']}: line {entry['line']} of "
+                          f"{entry['file']} has no {entry['kind']} point")
 
     print(f"{'unit':34} {'lines':>17} {'branches':>17}")
     total = {kind: [0, 0] for kind in KINDS}
