@@ -21,6 +21,7 @@ package ptg_cancel_test_pkg;
   localparam int PollCycles = 16;
   localparam int FlipOrderStore = 9;
   localparam int FlipCancelMarks = 15;
+  localparam int FlipAccountHead = 13;
   localparam int UpperLayout = 2;
   localparam int UpperNewTemplate = 6;
   localparam int UpperCancelTemplate = 7;
@@ -1178,6 +1179,23 @@ package ptg_cancel_test_pkg;
       finish_cancel_test();
     endtask
 
+    // A list parity event is logged as table 13 with its index. Later list events are counted in
+    // cycles the specification leaves open, so the model takes the count read back.
+    task check_list_event(input int index, input string label);
+      bit [31:0] log_value;
+      bit [31:0] count_value;
+      reg_read(RegParityLog, log_value);
+      reg_read(RegParityCount, count_value);
+      if (log_value != {1'b1, 2'b00, 5'(TableScopeList), 4'h0, 20'(index)})
+        ptg_log::error($sformatf("%s: PARITY_LOG 0x%08h, expected table %0d index %0d", label,
+                                 log_value, TableScopeList, index));
+      if (count_value == 0) ptg_log::error($sformatf("%s: PARITY_COUNT 0", label));
+      $display("%s: PARITY_LOG 0x%08h, PARITY_COUNT %0d", label, log_value, count_value);
+      model.parity_event(TableScopeList, index);
+      model.parity_count = count_value;
+      check_pass_registers(1'b1);
+    endtask
+
     // R2: the parity of a session link inverted while the pass walks the list
     task test_cancel_list_parity();
       int session = 6;
@@ -1190,7 +1208,6 @@ package ptg_cancel_test_pkg;
       int flip_slot;
       longint accept;
       longint done;
-      bit [31:0] log_value;
       bit [31:0] count_value;
       configure_cancel();
       account = account_pool[7];
@@ -1257,16 +1274,7 @@ package ptg_cancel_test_pkg;
       end
 
       // the event is logged as table 13, and later passes scan the order store
-      reg_read(RegParityLog, log_value);
-      reg_read(RegParityCount, count_value);
-      if (log_value != {1'b1, 2'b00, 5'(TableScopeList), 4'h0, 20'(flip_slot)})
-        ptg_log::error($sformatf("PARITY_LOG 0x%08h after a session link parity error in slot %0d",
-                                 log_value, flip_slot));
-      if (count_value == 0) ptg_log::error("PARITY_COUNT 0 after a list parity error");
-      $display("PARITY_LOG 0x%08h, PARITY_COUNT %0d after the list parity error", log_value, count_value);
-      model.parity_event(TableScopeList, flip_slot);
-      model.parity_count = count_value;
-      check_pass_registers(1'b1);
+      check_list_event(flip_slot, $sformatf("session link parity error in slot %0d", flip_slot));
 
       // the confirms unlink the order whose link is bad, so the lists are untrusted from here on
       exchange_settle();
@@ -1291,6 +1299,62 @@ package ptg_cancel_test_pkg;
       reg_read(RegParityCount, count_value);
       model.parity_count = count_value;
       $display("scope lists not read back: the inverted link keeps its bad parity and every host read of it is a parity event");
+      finish_cancel_test(1'b0);
+    endtask
+
+    // the parity of an account-list head inverted before that account's pass, so that the walk
+    // meets the error at its first read and the whole pass is the scan
+    task test_cancel_head_parity();
+      int account;
+      int head_index;
+      ptg_cancel planned[$];
+      int first_seen;
+      longint accept;
+      longint done;
+      bit [31:0] count_value;
+      string label = "account pass with a bad list head";
+      configure_cancel();
+      account = account_pool[5];
+      head_index = model.num_orders + NUM_SESSIONS + account;
+      fill_book('{6, 8, 10}, '{account}, 24);
+      fill_book('{6, 8, 10, 12}, account_pool, 80);
+      settle_book();
+      exchange_settle();
+      reg_write(RegParityLog, 32'h0);
+
+      flip_parity(FlipAccountHead, account);
+      first_seen = monitor.seen.size();
+      exchange.holding = 1'b1;
+      mass_kill(KILL_ACCOUNT, account, 1'b1, accept);
+      wait_book(accept);
+      cancel_model.plan_pass(KILL_ACCOUNT, account, accept + PassStartDelay, 1'b1, planned);
+      wait_passes(accept, PassLimitBase + CancelSpacing * 8 * planned.size(), done);
+      compare_pass(planned, first_seen, accept, label);
+      check_once(first_seen, label);
+      $display("%s: account %0d, %0d cancels by scan", label, account, monitor.seen.size() - first_seen);
+      check_list_event(head_index, label);
+
+      // later passes start as scans
+      exchange_settle();
+      planned.delete();
+      first_seen = monitor.seen.size();
+      exchange.holding = 1'b1;
+      mass_kill(KILL_SESSION, 12, 1'b1, accept);
+      wait_book(accept);
+      cancel_model.plan_pass(KILL_SESSION, 12, accept + PassStartDelay, 1'b1, planned);
+      wait_passes(accept, PassLimitBase + CancelSpacing * 8 * planned.size(), done);
+      compare_pass(planned, first_seen, accept, "session pass after a bad list head");
+      check_once(first_seen, "session pass after a bad list head");
+      reg_read(RegParityCount, count_value);
+      model.parity_count = count_value;
+      check_pass_registers(1'b1);
+      exchange_settle();
+      kill_write(KILL_ACCOUNT, account, 1'b0, done);
+      kill_write(KILL_SESSION, 12, 1'b0, done);
+      settle_book();
+      reg_read(RegParityCount, count_value);
+      model.parity_count = count_value;
+      $display("scope lists not read back: the inverted head keeps its bad parity and every host read of it is a parity event");
       finish_cancel_test(1'b0);
     endtask
 
@@ -1465,6 +1529,74 @@ package ptg_cancel_test_pkg;
         kill_write(KILL_SESSION, sessions[n], 1'b0, done);
         settle_book();
       end
+      monitor.keep_ready = 1'b0;
+      finish_cancel_test();
+    endtask
+
+    // Overdue cancels leave back to back until the audit FIFO is full and then at the pace of the
+    // audit stream, which takes AUDIT_BEATS beats for the record of every cancel. Returns how
+    // many cancels left after their due cycle.
+    function int check_overdue(int first_seen, string label);
+      longint origin;
+      int overdue = 0;
+      if (monitor.seen.size() <= first_seen) return 0;
+      origin = clock_bound(first_seen, monitor.seen.size() - first_seen);
+      for (int k = 1; first_seen + k < monitor.seen.size(); k++) begin
+        ptg_seen_cancel previous = monitor.seen[first_seen+k-1];
+        ptg_seen_cancel s = monitor.seen[first_seen+k];
+        longint due = origin + longint'(CancelSpacing * k);
+        longint pace = previous.last() + 1 + AUDIT_BEATS - previous.departures.size();
+        longint latest = due > pace ? due : pace;
+        while (monitor.ready_log.exists(latest) && !monitor.ready_log[latest]) latest++;
+        if (s.present < due)
+          ptg_log::error($sformatf("%s: cancel %0d presented in cycle %0d, before its due cycle %0d",
+                                   label, k, s.present, due));
+        if (s.first() > latest)
+          ptg_log::error($sformatf("%s: cancel %0d left in cycle %0d, due in %0d, the previous one left in %0d to %0d",
+                                   label, k, s.first(), due, previous.first(), previous.last()));
+        if (s.first() > due) overdue++;
+      end
+      return overdue;
+    endfunction
+
+    // an egress stall much longer than the pass clock's spacing, so that most of the pass falls
+    // due behind it
+    task test_cancel_long_stall();
+      int session = 8;
+      ptg_cancel planned[$];
+      int first_seen;
+      longint accept;
+      longint done;
+      int overdue;
+      string label = "session pass behind a long egress stall";
+      configure_cancel();
+      fill_book('{session}, account_pool, 300);
+      fill_book('{12}, account_pool, 40);
+      settle_book();
+      exchange_settle();
+      monitor.keep_ready = 1'b1;
+      first_seen = monitor.seen.size();
+      exchange.holding = 1'b1;
+      mass_kill(KILL_SESSION, session, 1'b1, accept);
+      wait_book(accept);
+      cancel_model.plan_pass(KILL_SESSION, session, accept + PassStartDelay, 1'b0, planned);
+      wait_first_cancel(first_seen, PassLimitBase);
+      repeat (40) @(posedge vif.clk);
+      egress.ready_percent = 0;
+      repeat (CancelSpacing * planned.size() * 3 / 4) @(posedge vif.clk);
+      egress.ready_percent = 100;
+      wait_passes(accept, PassLimitBase + CancelSpacing * 4 * planned.size(), done);
+      compare_pass(planned, first_seen, accept, label);
+      check_pass_start(accept, first_seen, label);
+      overdue = check_overdue(first_seen, label);
+      $display("%s: %0d cancels, %0d of them left after their due cycle", label,
+               monitor.seen.size() - first_seen, overdue);
+      if (overdue < planned.size() / 2)
+        ptg_log::error($sformatf("%s: only %0d of %0d cancels overdue", label, overdue, planned.size()));
+      check_pass_registers(1'b1);
+      exchange_settle();
+      kill_write(KILL_SESSION, session, 1'b0, done);
+      settle_book();
       monitor.keep_ready = 1'b0;
       finish_cancel_test();
     endtask
@@ -2611,6 +2743,8 @@ package ptg_cancel_test_pkg;
         "cancel_upper_layouts": test_cancel_upper_layouts();
         "cancel_random": test_cancel_random(6);
         "cancel_report_store_parity": test_cancel_report_store_parity();
+        "cancel_head_parity": test_cancel_head_parity();
+        "cancel_long_stall": test_cancel_long_stall();
         default: super.run_state(name, found);
       endcase
     endtask

@@ -1246,6 +1246,17 @@ package ptg_state_test_pkg;
       reg_write(RegTableControl, {19'b0, 5'(TablePosition), 8'h00}, RespSlverr);
       reg_write(RegTableIndex, 32'(num_accounts));
       reg_write(RegTableControl, {19'b0, 5'(TableAccountExposure), 8'h01}, RespSlverr);
+
+      // scope-list reads further beyond the table, past its power-of-two size and at the top
+      begin
+        int entries = model.num_orders + NUM_SESSIONS + num_accounts;
+        int beyond[4] = '{entries + 1, 2 ** $clog2(entries), 2 ** $clog2(entries) + NUM_SESSIONS,
+                          20'hfffff};
+        foreach (beyond[i]) begin
+          reg_write(RegTableIndex, 32'(beyond[i]));
+          reg_write(RegTableControl, {19'b0, 5'(TableScopeList), 8'h00}, RespSlverr);
+        end
+      end
       check_entry(TableScopeList, model.num_orders + NUM_SESSIONS + num_accounts - 1, 1, data);
       check_counters();
     endtask
@@ -2104,6 +2115,141 @@ package ptg_state_test_pkg;
       report_parity_case(TableReportTemplate, template_index, session, words);
     endtask
 
+    // a cancel confirm and a host exposure write ready in the same cycle, the report first, and
+    // an order on that account committing from 4 cycles before to 6 cycles after them
+    task test_report_host_wait();
+      int account;
+      int instrument;
+      int latency;
+      bit [63:0] ticks;
+      int waits[int];
+      configure(1'b1, 1'b0);
+      account = account_pool[19];
+      instrument = instrument_pool[19];
+      ticks = order_ticks(0, instrument);
+      sb.keep_commits = 1'b1;
+      write_limits(account, 32'd1000, 32'd1000, 64'hffff_ffff_ffff_ffff, 64'hffff_ffff_ffff_ffff);
+      settle_both_banks(1);
+      host_write_latency(latency);
+      for (int d = -4; d <= 6; d++) begin
+        bit [31:0] zero[$] = '{0, 0, 0, 0, 0, 0, 0, 0};
+        bit [31:0] staged[$] = '{10, 0, 0, 0, 0, 0, 0, 0};
+        bit [63:0] held = new_clordid(0);
+        bit [63:0] next = new_clordid(0);
+        ptg_stimulus cancel;
+        ptg_stimulus order;
+        ptg_verdict confirm;
+        longint accept;
+        longint start;
+        longint ready;
+        bit [1:0] response;
+        words_t data;
+
+        // an order at the limit, then the staged exposure write
+        write_state(TableAccountExposure, account, zero, accept);
+        settle();
+        send(expecting(make_order(0, ORDER_NEW, account, instrument, SideBuy, 64'd1000, ticks, held),
+                       REASON_NONE));
+        settle();
+        foreach (staged[w]) reg_write(RegData0 + 12'(4 * w), staged[w]);
+        reg_write(RegTableIndex, 32'(account));
+
+        // the confirm frees the room that the next order needs
+        cancel = report_for(0, REPORT_CANCEL, held);
+        start = vif.cycle + 40;
+        cancel.start_cycle = start;
+        ready = start + (cancel.beats() - 1) + ReportReady;
+        order = make_order(0, ORDER_NEW, account, instrument, SideBuy, 64'd1000, ticks, next);
+        order.start_cycle = ready + d - CommitOffset;
+        // the staged 10 shares leave no room, so the order passes only between the two commits
+        order.expect_reason = d == CommitGap || d == CommitGap + 1 ? REASON_NONE : REASON_EXPOSURE;
+        order.label = $sformatf("order %0d cycles from a tied cancel confirm and exposure write", d);
+        reports.queue.push_back(cancel);
+        orders.queue.push_back(order);
+        sb.worst_service_delay = 0;
+        write(RegTableControl, {19'b0, 5'(TableAccountExposure), 8'h01}, response, accept, 4'hf,
+              ready - HostReady - latency);
+        if (response != RespOkay) ptg_log::error("exposure write answered SLVERR");
+        settle();
+        check_entry(TableAccountExposure, account, ExposureWords, data);
+
+        confirm = sb.committed_reports.size() > 0 ? sb.committed_reports[$] : null;
+        if (confirm == null || confirm.ready != ready || accept + HostReady != ready ||
+            order.c0 + CommitOffset - ready != d)
+          ptg_log::error($sformatf("offset %0d: confirm ready in %0d, exposure write in %0d, order commit in %0d, planned %0d, %0d and %0d",
+                                   d, confirm == null ? -1 : confirm.ready, accept + HostReady,
+                                   order.c0 + CommitOffset, ready, ready, ready + d));
+        else
+          waits[d] = sb.worst_service_delay;
+      end
+      foreach (waits[d])
+        $display("order commit %s%0d cycles from the tie: longest wait from ready to commit %0d cycles",
+                 d < 0 ? "-" : "+", d < 0 ? -d : d, waits[d]);
+      if (!waits.exists(3) || waits[3] != 5)
+        ptg_log::error("the exposure write never waited behind both the confirm and the order commit");
+      check_counters();
+    endtask
+
+    // an order on a bad instrument entry while the host reads a bad account entry, the read
+    // started one cycle later in each round so that the two events meet in one cycle
+    task test_parity_together();
+      int session = 4;
+      int instrument;
+      int account;
+      int bad_account;
+      bit [31:0] instrument_words[$];
+      bit [31:0] account_words[$];
+      configure(1'b1, 1'b0);
+      instrument = instrument_pool[8];
+      account = account_pool[8];
+      bad_account = account_pool[9];
+      instrument_words = '{instrument_word0(1'b1, 1'b0, 10000), 32'hffff_ffff};
+      for (int w = 0; w < 12; w++)
+        account_words.push_back(account_words_of(1'b1, 64'hffff_ffff_ffff_ffff, 32'hffff_ffff,
+                                                 32'hffff_ffff, 64'hffff_ffff_ffff_ffff,
+                                                 64'hffff_ffff_ffff_ffff, w));
+      reg_write(RegParityInject, {23'b0, 1'b1, 3'b0, 5'(TableInstrumentConfig)});
+      table_write(TableInstrumentConfig, instrument, instrument_words);
+      reg_write(RegParityInject, {23'b0, 1'b1, 3'b0, 5'(TableAccountConfig)});
+      table_write(TableAccountConfig, bad_account, account_words);
+      commit_and_settle();
+
+      // the first event is logged, so the log does not depend on the order of later ones
+      reg_write(RegParityLog, 32'h0);
+      send(expecting(clean_order(session, ORDER_NEW, 48, instrument, account), REASON_PARITY));
+      drain();
+      reg_check(RegParityLog, model.parity_log(), "PARITY_LOG after the first order on a bad entry");
+
+      reg_write(RegTableIndex, 32'(bad_account));
+      for (int offset = -8; offset <= 40; offset++) begin
+        ptg_stimulus s = expecting(clean_order(session, ORDER_NEW, 48, instrument, account),
+                                   REASON_PARITY, $sformatf("order with a host read %0d cycles after its c0",
+                                                            offset));
+        longint start = vif.cycle + 20;
+        longint accept;
+        bit [1:0] response;
+        s.start_cycle = start;
+        orders.queue.push_back(s);
+        write(RegTableControl, {19'b0, 5'(TableAccountConfig), 8'h02}, response, accept, 4'hf,
+              start + offset);
+        if (response != RespOkay)
+          ptg_log::error($sformatf("read of a bad account entry answered %0d", response));
+        drain();
+        wait_idle_status(accept, TableAccessLimit);
+        if (s.c0 != start)
+          ptg_log::error($sformatf("order planned for cycle %0d started in %0d", start, s.c0));
+      end
+      reg_check(RegParityCount, model.parity_count, "PARITY_COUNT after the reads beside orders");
+
+      // repair both banks
+      table_write(TableInstrumentConfig, instrument, instrument_words);
+      table_write(TableAccountConfig, bad_account, account_words);
+      commit_and_settle();
+      table_write(TableInstrumentConfig, instrument, instrument_words);
+      table_write(TableAccountConfig, bad_account, account_words);
+      check_counters();
+    endtask
+
     virtual task run_state(input string name, output bit found);
       found = 1'b1;
       case (name)
@@ -2133,6 +2279,8 @@ package ptg_state_test_pkg;
         "report_spacing": test_report_spacing();
         "notice_hold": test_notice_hold();
         "report_parity": test_report_parity();
+        "report_host_wait": test_report_host_wait();
+        "parity_together": test_parity_together();
         default: found = 1'b0;
       endcase
     endtask

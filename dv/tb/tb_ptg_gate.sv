@@ -331,9 +331,9 @@ module tb_ptg_gate
     end
   end
 
-  // a scope-list link, an order-store entry or a word of the walker's record of cancelled slots
-  // with inverted parity, for the mass-cancel tests; the paths exist only in the build with
-  // behavioural RAMs
+  // a scope-list link or account head, an order-store entry or a word of the walker's record of
+  // cancelled slots with inverted parity, for the mass-cancel tests; the paths exist only in the
+  // build with behavioural RAMs
 `ifndef PTG_ASAP7_MACROS
   always @(posedge clk)
     if (cancel_monitor != null && cancel_monitor.flip_slot >= 0 &&
@@ -342,6 +342,8 @@ module tb_ptg_gate
         0: u_dut.u_scope_lists.u_session_next.u_ram.g_flop.mem[cancel_monitor.flip_slot][LINK_WIDTH] ^= 1'b1;
         ptg_cancel_test_pkg::FlipOrderStore:
         u_dut.u_book.u_store.u_ram.g_flop.mem[cancel_monitor.flip_slot][ORDER_ENTRY_WIDTH] ^= 1'b1;
+        ptg_cancel_test_pkg::FlipAccountHead:
+        u_dut.u_scope_lists.u_account_head.u_ram.g_flop.mem[cancel_monitor.flip_slot][LINK_WIDTH] ^= 1'b1;
         default:
         u_dut.u_scope_lists.u_account_next.u_ram.g_flop.mem[cancel_monitor.flip_slot][LINK_WIDTH] ^= 1'b1;
       endcase
