@@ -13,8 +13,15 @@ Every testbench is built once with Verilator line, branch and user coverage. The
 ``make test`` and ``make coverage``, and every test writes its own coverage data. ``make coverage``
 runs the list, merges the data of every passing test with ``verilator_coverage`` and reports line
 and branch coverage per RTL unit and for the whole block. Only the RTL units count. The checkers,
-the testbenches and the macro models are instrumented for user cover points only. Points that are
-left out of the figures are listed with a reason per line in ``dv/cover/exclusions.txt``.
+the testbenches and the macro models are instrumented for user cover points only.
+
+Points that are left out of the figures are listed in ``dv/cover/exclusions.txt``, each with its
+reason. An entry names its file, the kind of point and the text of its line, or a label comment on
+the line where that text is not unique in the file, so that it follows the line when the file is
+edited. The report fails when an entry matches no line of its file or more than one, or when the
+line has no point of that kind. ``scripts/coverage.py --also`` merges the results of further build
+folders of the same RTL into the report, where a test run in a later folder replaces its run in an
+earlier one.
 
 .. list-table:: Coverage criteria of ``make coverage``
    :header-rows: 1
@@ -61,71 +68,71 @@ Rules and cover points
    * - Order ingress, Flow control
      - ``s_order_tready`` falls only at a message boundary, and a held message waits there
      - ``ptg_ingress_cover.order_held``
-     - ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate`` and 26 more
+     - ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_egress``, ``gate_cancel_kill_stream`` and 41 more
    * - Order ingress, Flow control
      - Beats waiting in the egress FIFO hold the next message back
      - ``ptg_ingress_cover.held_for_egress``
-     - ``gate_cancel_rate``, ``gate_egress_stall``, ``gate_features_off``, ``gate_latency_recovery``, ``gate_random_1``, ``gate_random_2`` and 15 more
+     - ``gate_cancel_commit``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_random_2``, ``gate_cancel_rate``, ``gate_egress_stall`` and 24 more
    * - Order ingress, Flow control
      - The notice and audit FIFOs must have room for every message in the pipeline plus one
      - ``ptg_ingress_cover.held_for_notice``, ``ptg_ingress_cover.held_for_audit``
-     - ``gate_cancel_rate``, ``gate_notice_hold``, ``gate_random_2``
+     - ``gate_cancel_commit``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_rate``, ``gate_notice_hold``, ``gate_random_2``
    * - Order ingress, Flow control
      - A message shorter than 48 bytes is followed by a low ``s_order_tready`` until c6
      - ``ptg_ingress_cover.short_message_spacing``
-     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 6 more
+     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 9 more
    * - Order ingress
      - A message of 192 bytes (24 beats) is accepted
      - ``ptg_ingress_cover.longest_message``
-     - ``gate_egress_stall``, ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3`` and 10 more
+     - ``gate_egress_stall``, ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3`` and 13 more
    * - Order ingress, Framing faults
      - A gap, a change of ``tuser``, a 24th beat without ``tlast``, a partial ``tkeep`` before the last beat and a bad last ``tkeep`` are framing faults
      - ``ptg_ingress_cover.fault_gap``, ``ptg_ingress_cover.fault_session_change``, ``ptg_ingress_cover.fault_too_long``, ``ptg_ingress_cover.fault_partial_keep``, ``ptg_ingress_cover.fault_last_keep``
-     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 11 more
+     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 16 more
    * - Order ingress, Timing
      - After an egress stall the released beats leave from the egress FIFO and the latency returns to 32 cycles
      - ``ptg_egress_cover.egress_stall``, ``ptg_egress_cover.released_from_fifo``
-     - ``gate_cancel_egress``, ``gate_cancel_rate``, ``gate_egress_stall``, ``gate_features_off``, ``gate_latency_recovery``, ``gate_random_1`` and 16 more
+     - ``gate_cancel_commit``, ``gate_cancel_egress``, ``gate_cancel_long_image``, ``gate_cancel_long_stall``, ``gate_cancel_random_1``, ``gate_cancel_random_2`` and 27 more
    * - Templates and extraction, Template match
      - The lowest-numbered matching template is used, for sessions of every layout
      - ``ptg_extract_cover.later_template``, ``extract_cg.layout``
-     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_features_off`` and 53 more
+     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor`` and 80 more
    * - Templates and extraction, Truncation and length
      - A present field past the message or past byte 63 rejects it with ``TRUNCATED``
      - ``ptg_extract_cover.field_past_message``
-     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 12 more
+     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 17 more
    * - Templates and extraction, Required fields
      - An account or instrument out of range and a saturated price are field errors
      - ``ptg_extract_cover.account_out_of_range``, ``ptg_extract_cover.instrument_out_of_range``, ``ptg_extract_cover.price_saturated_seen``
-     - ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset``, ``gate_reset_2`` and 10 more
+     - ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset``, ``gate_reset_2`` and 15 more
    * - Checks
      - Every reason code is produced, and released messages as well
      - ``verdict_cg.reason``
-     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_features_off`` and 53 more
+     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor`` and 80 more
    * - Checks
      - New orders, cancels and replaces are each released and rejected
      - ``verdict_cg.kind``, ``verdict_cg.outcome``, ``verdict_cg.kind_outcome``
-     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_features_off`` and 53 more
+     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor`` and 80 more
    * - Checks
      - The lowest code wins when a stateless check and a state check fail together, when two state checks fail, and when a throttle fails beside a book, position or exposure check
      - ``ptg_verdict_cover.stateless_over_state``, ``ptg_verdict_cover.two_state_checks``, ``ptg_verdict_cover.throttle_under_state_check``
-     - ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset``, ``gate_reset_2`` and 15 more
+     - ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset``, ``gate_reset_2`` and 20 more
    * - Checks, Parity
      - A parity error in each table an order-side message uses is one parity event logged with that table
      - ``parity_cg.order_table``
-     - ``gate_parity``, ``gate_state_parity``, ``gate_throttle_tables``
+     - ``gate_parity``, ``gate_parity_together``, ``gate_state_parity``, ``gate_throttle_tables``
    * - Checks, Parity
      - A report with a bad template, session, account config, exposure, position or throttle entry is not applied and counted invalid
      - ``parity_cg.report_table``, ``ptg_control_cover.report_config_parity_seen``, ``ptg_state_cover.report_parity_rejected``
-     - ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_report_parity``, ``gate_state_parity``, ``gate_throttle_tables``
+     - ``gate_cancel_report_store_parity``, ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_report_parity``, ``gate_state_parity``, ``gate_throttle_tables``
    * - Checks, Parity
      - A parity error in the scope lists and in the free list is an event of its own
      - ``ptg_state_cover.list_parity_seen``, ``ptg_state_cover.free_list_parity_seen``
-     - ``gate_cancel_list_parity``, ``gate_free_list_parity``
+     - ``gate_cancel_head_parity``, ``gate_cancel_list_parity``, ``gate_cancel_marks_parity``, ``gate_cancel_store_parity``, ``gate_free_list_parity``
    * - Checks, Parity
      - A host read of a bad entry is a parity event
      - ``ptg_control_cover.host_read_parity``
-     - ``gate_parity``, ``gate_reset``, ``gate_reset_2``, ``gate_state_parity``, ``gate_throttle_tables``
+     - ``gate_parity``, ``gate_parity_together``, ``gate_reset``, ``gate_reset_2``, ``gate_state_parity``, ``gate_throttle_tables``
    * - Checks, Parity
      - A parity error in the cancel image, cancel template or session entry read by a cancel build is a parity event
      - ``ptg_control_cover.cancel_build_parity``
@@ -133,51 +140,51 @@ Rules and cover points
    * - Checks, Parity
      - Events of several sources in one cycle are all counted
      - ``ptg_control_cover.parity_events_together``
-     - Not reached: ``ptg_control_cover.parity_events_together``
+     - ``gate_parity_together``
    * - Reference prices
      - The reference-price port is not ready in the cycle an order reads the table
      - ``ptg_ingress_cover.reference_held``
-     - ``gate_features_off``, ``gate_latency``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reference`` and 5 more
+     - ``gate_features_off``, ``gate_latency``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reference`` and 8 more
    * - Reports
      - Reports of every kind extract and apply
      - ``report_cg.kind``
-     - ``gate_book_exhaust``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate`` and 39 more
+     - ``gate_book_exhaust``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity`` and 65 more
    * - Reports
      - Reports may have gaps, and at most one enters the extractor every six cycles
      - ``ptg_ingress_cover.report_gap``, ``ptg_ingress_cover.report_held``
-     - ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default`` and 13 more
+     - ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default`` and 17 more
    * - Reports
      - Invalid and unknown reports are counted and change nothing
      - ``ptg_state_cover.report_invalid_seen``, ``ptg_state_cover.report_unknown_seen``
-     - ``gate_cancel_cursor``, ``gate_cancel_rate``, ``gate_cancel_requests``, ``gate_cancel_window``, ``gate_ended_pending_duplicate``, ``gate_features_off`` and 19 more
+     - ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_kill_stream``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_random_2`` and 32 more
    * - State and commit order
      - Reports and host state writes commit in the commit window
      - ``ptg_commit_cover.report_commit_seen``, ``ptg_commit_cover.host_commit_seen``
-     - ``gate_book_exhaust``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate`` and 40 more
+     - ``gate_book_exhaust``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity`` and 66 more
    * - State and commit order
      - A report and a host write ready in the same cycle are served report first
      - ``ptg_commit_cover.report_host_tie``
-     - ``gate_report_load``, ``gate_throttle_tables``
+     - ``gate_report_host_wait``, ``gate_report_load``, ``gate_throttle_tables``
    * - State and commit order
      - A waiting report or host write keeps 2 cycles from every order commit and from the previous served commit, and waits at most 8 cycles
      - ``ptg_commit_cover.wait_for_order``, ``ptg_commit_cover.wait_for_commit``, ``ptg_commit_cover.two_waiting``, ``ptg_commit_cover.long_wait``
-     - ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate``, ``gate_cancel_requests`` and 23 more. ``ptg_commit_cover.long_wait`` is a run of four waiting cycles, the longest that the commit rule allows (the three cycles around an order commit and the one after a served commit)
+     - ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_kill_stream``, ``gate_cancel_layouts`` and 39 more. ``ptg_commit_cover.long_wait`` is a run of four waiting cycles without a served commit, the longest that the commit rule allows. First beats are at least 6 cycles apart, so the three barred cycles around one order commit never meet those of the next, and a served commit bars only the cycle after it
    * - State and commit order
      - Served commits packed 2 cycles from order commits on either side, and a host write 2 cycles after a report
      - ``ptg_commit_cover.report_after_order``, ``ptg_commit_cover.order_after_report``, ``ptg_commit_cover.host_after_report``
-     - ``gate_book_exhaust``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate`` and 27 more
+     - ``gate_book_exhaust``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_kill_stream`` and 44 more
    * - State and commit order, Throttles
      - Session and account buckets and the ratio window reject, alone and together
      - ``ptg_state_cover.session_throttle_fail``, ``ptg_state_cover.account_throttle_fail``, ``ptg_state_cover.both_buckets_fail``, ``ptg_state_cover.ratio_fail``, ``ptg_state_cover.ratio_and_bucket_fail``
-     - ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_ratio_window``, ``gate_throttle_buckets``, ``gate_throttle_buckets_default``, ``gate_throttle_off`` and 7 more
+     - ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_ratio_window``, ``gate_throttle_buckets``, ``gate_throttle_buckets_default``, ``gate_throttle_off`` and 9 more
    * - Kill and mass cancel
      - Kills of every scope are set and cleared through ``KILL_CONTROL``, with and without ``MASS_CANCEL``, and scope 3 has no effect
      - ``kill_cg.scope``, ``kill_cg.action``, ``kill_cg.scope_action``, ``ptg_state_cover.kill_with_mass_cancel``, ``ptg_state_cover.kill_scope_three``
-     - ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_features_off``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate`` and 9 more
+     - ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_features_off``, ``gate_cancel_head_parity`` and 25 more
    * - Kill and mass cancel
      - A kill written in cycle w applies from c0 = w + 4 and not at w + 3
      - ``ptg_state_cover.kill_last_before``, ``ptg_state_cover.kill_first_after``
-     - ``gate_cancel_rate``, ``gate_cancel_window``, ``gate_kill_timing``
+     - ``gate_cancel_commit``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_random_2``, ``gate_cancel_rate``, ``gate_cancel_release_race`` and 4 more
    * - Kill and mass cancel
      - A report that meets a bad book entry raises the global kill, and one that meets a bad account-side entry raises its account's kill
      - ``ptg_state_cover.kill_raised_global``, ``ptg_state_cover.kill_raised_account``
@@ -185,23 +192,23 @@ Rules and cover points
    * - Kill and mass cancel
      - Passes of every scope run, a pass over a scope without live orders ends without a cancel, and a pending scope waits for the running pass
      - ``pass_cg.scope``, ``ptg_pass_cover.pass_without_cancel``, ``ptg_pass_cover.pass_waits_for_pass``
-     - ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate``, ``gate_cancel_requests`` and 1 more
+     - ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_kill_stream`` and 13 more
    * - Kill and mass cancel
      - The cursor moves on when its order leaves the lists
      - ``ptg_walk_cover.cursor_order_leaves``
-     - ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate``, ``gate_cancel_requests`` and 1 more
+     - ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_kill_stream`` and 35 more
    * - Kill and mass cancel
      - A list parity error found by the walk switches the pass to the scan, and later passes start as scans
      - ``ptg_pass_cover.walk_finds_list_error``, ``ptg_walk_cover.walk_switches_to_scan``, ``ptg_pass_cover.pass_starts_as_scan``
-     - ``gate_cancel_list_parity``
+     - ``gate_cancel_head_parity``, ``gate_cancel_list_parity``, ``gate_cancel_marks_parity``
    * - Kill and mass cancel
      - A cancel record waits for audit room and holds the pass
      - ``ptg_pass_cover.cancel_record_waits``
-     - ``gate_cancel_rate``
+     - ``gate_cancel_commit``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_rate``
    * - Kill and mass cancel
      - A due cancel takes the next message boundary ahead of released messages, waits behind a message in flight or a presented first beat, and overdue cancels leave back to back, also under egress stalls
      - ``ptg_egress_cover.cancel_ahead_of_release``, ``ptg_egress_cover.cancel_after_message``, ``ptg_egress_cover.cancel_behind_presented``, ``ptg_egress_cover.cancels_back_to_back``, ``ptg_egress_cover.cancel_stalled``
-     - ``gate_cancel_egress``, ``gate_cancel_rate``, ``gate_cancel_requests``, ``gate_cancel_window``. Not reached: ``ptg_egress_cover.cancel_behind_presented``
+     - ``gate_cancel_commit``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_long_image``, ``gate_cancel_long_stall``, ``gate_cancel_random_1`` and 2 more
    * - Control
      - A ``COMMIT`` written in cycle w flips the bank from c0 = w + 4 and not at w + 3
      - ``ptg_state_cover.bank_last_before``, ``ptg_state_cover.bank_first_after``
@@ -209,20 +216,20 @@ Rules and cover points
    * - Control
      - Banked table writes wait for the shadow hold of orders and of reports that sampled the old bank
      - ``ptg_control_cover.write_held_by_shadow``, ``ptg_control_cover.hold_by_report``
-     - ``gate_commit``, ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_shadow_hold_report``
+     - ``gate_commit``, ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_report_hold_commit``, ``gate_report_hold_two_commits``, ``gate_shadow_hold_report``
    * - Control, Reset and init
      - The init sweep ends and the ports become ready
      - ``ptg_control_cover.init_done``
-     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_features_off`` and 53 more
+     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor`` and 82 more
    * - Host interface, Interrupts
      - ``irq`` rises for an enabled status bit
      - ``ptg_extract_cover.interrupt_raised``
-     - ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_layouts``, ``gate_cancel_list_parity``, ``gate_cancel_rate``, ``gate_cancel_requests`` and 5 more
+     - ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_kill_stream`` and 18 more
 
 Results
 -------
 
-.. list-table:: Coverage of the CI list, measured by ``make coverage``
+.. list-table:: Coverage of the CI list, measured by the coverage report (``scripts/coverage.py``)
    :header-rows: 1
 
    * - Measure
@@ -230,19 +237,24 @@ Results
      - Figure
    * - Line coverage of the block
      - 90%
-     - 99.8% (894 of 896 points, 14 points excluded)
+     - 99.9% (906 of 907 points, 11 points excluded)
    * - Branch coverage of the block
      - 90%
-     - 99.9% (1,303 of 1,304 points)
+     - 99.9% (1,333 of 1,334 points, 2 points excluded)
    * - Units under 90% of lines or branches
      - none named
-     - none, the lowest are ``ptg_scope_lists.sv`` at 96.4% of lines and ``ptg_cancel_builder.sv``
+     - none, the lowest are ``ptg_scope_lists.sv`` at 96.9% of lines and ``ptg_cancel_builder.sv``
        at 97.8% of branches
    * - Cover points of this plan
      - all hit
-     - 74 of 84 hit, the other 10 are holes
+     - 84 of 84 hit
 
-All 109 tests of the list passed and were merged, ``book_full_size`` (a known issue) included.
+The figures merge a full instrumented ``make test`` of the list without its four newest tests with
+a run, in a second build folder given with ``--also``, of those four (``gate_report_host_wait``,
+``gate_parity_together``, ``gate_cancel_head_parity`` and ``gate_cancel_long_stall``) and of
+``gate_state_tables``, whose scope-list reads were extended. 141 tests were merged.
+``book_full_size`` failed in the full run with no output in its log, and ``cancel_gen_scan_scope``
+is a known issue, so neither was counted.
 
 
 Rules checked without a cover point
@@ -256,40 +268,31 @@ back through the host interface after the state, throttle and mass-cancel tests.
 Coverage holes
 --------------
 
-The points below were not reached by the CI list in the last full instrumented run, so ``make
-coverage`` fails and the coverage report is not yet a step of ``make ci``. The tests
-``gate_kill_scope_three``, ``gate_report_spacing``, ``gate_notice_hold``, ``gate_report_parity``
-and ``gate_cancel_report_store_parity`` were written for five further points
-(``kill_scope_three``, ``report_held``, ``held_for_notice``, ``report_config_parity_seen`` and
-``kill_raised_global``) and hit them in runs of their own, but were not part of that run.
+Every cover point of this plan is hit. One branch point and one line point of the RTL are still
+not reached by the CI list. Neither is excluded, and both stay in the figures above.
 
 .. list-table:: Points not reached
    :header-rows: 1
    :widths: 34 66
 
    * - Point
-     - Stimulus it needs
-   * - ``ptg_control_cover.parity_events_together``
-     - parity events of two sources (for example an order-side message and a host read of a bad
-       entry) counted in one cycle
-   * - ``ptg_commit_cover.long_wait``
-     - a report or host state write that waits through four barred cycles in a row, a served
-       commit and then an order commit two cycles later. It was shortened from six cycles, which
-       the commit rule never allows, and has not been measured since
+     - Stimulus it needs, and why it is still open
    * - ``ptg_cancel_builder.sv``, line 122, branch
-     - a pass whose lead over its 8-cycle clock falls to its floor
+     - a pass whose lead over its 8-cycle clock falls to its floor. ``gate_cancel_long_stall``
+       holds the egress for three quarters of a 300-cancel pass and does not reach it, and no other
+       stimulus that the specification describes is known to reach it
    * - ``ptg_scope_lists.sv``, lines 155 and 156
-     - a host read of the scope lists at an index beyond the table
-   * - ``ptg_scope_lists_walk.sv``, lines 189 to 191
-     - a list parity error in an account-list head found by the walker
+     - a host read of the scope lists at an index beyond the table. At the top level every such
+       read answers ``SLVERR`` and does not reach the lists (``gate_state_tables`` reads five
+       indexes beyond the table, up to the largest ``TABLE_INDEX``), so only a unit testbench of
+       the lists can reach these lines
 
 Rules with tests from the verification of mass cancel and of the state core
 ---------------------------------------------------------------------------
 
 The verification of mass cancel and of the state core adds the tests below, some of them new and
-some extending tests of the list. Only the tests as they stand in the CI list of this revision
-were measured, so the cover points that the new tests are expected to reach are still listed as
-holes above.
+some extending tests of the list. All of them but ``book_full_size`` were counted in the measured
+run above.
 
 .. list-table:: Rules and tests of the mass-cancel and state-core verification
    :header-rows: 1
@@ -367,3 +370,18 @@ holes above.
    * - Book unit at the default sizes: every book result, host read and parity event against the unit model, with a directed host read of a bad index way and of a bad order-store entry
      - Open-order book; Parity; Table access
      - ``book_full_size``
+   * - A cancel confirm and a host exposure write ready in the same cycle are served report first, and an order on that account committing from 4 cycles before to 6 cycles after them keeps 2 cycles from both. With the order 3 cycles after the tie the write commits 5 cycles after its ready cycle, after four cycles in a row without a served commit, and the exposure read back shows which commits came first
+     - State and commit order
+     - ``gate_report_host_wait``
+   * - Parity events of an order-side message on a bad instrument entry and of a host read of a bad account entry are both counted when they fall in one cycle, with the read started one cycle later in each of 49 rounds, from 8 cycles before the order's first beat to 40 after it
+     - Checks, Parity
+     - ``gate_parity_together``
+   * - A bad account-list head met at the walk's first read makes the account pass a scan that cancels every live order of the account in slot order, the error is logged as table 13 with the head's index (``NUM_ORDERS`` + 64 + account), and the next pass starts as a scan
+     - Kill and mass cancel, Parity
+     - ``gate_cancel_head_parity``
+   * - An egress stall of three quarters of a 300-cancel session pass leaves most of its cancels overdue. No cancel is presented before its due cycle, and overdue cancels leave back to back, or once the audit FIFO is full at the pace of the audit stream, one 5-beat record for every cancel
+     - Kill and mass cancel
+     - ``gate_cancel_long_stall``
+   * - Host reads of the scope lists at the first two indexes past the table, at its size rounded up to a power of two and 64 above that, and at the largest ``TABLE_INDEX`` answer ``SLVERR``
+     - Host interface; Table access
+     - ``gate_state_tables``

@@ -132,9 +132,9 @@ top-level unit. None of these is part of CI.
 | Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of the walker alone, the builder taking cancel k at the first + 8k and the order store free two cycles in six: 64 sessions of one order, one order in each session under one account, session, account and global passes over a full book of 4,096 orders, a global pass that meets a bad session head and goes on as a scan, and a global scan after a list parity error | one cancel every 8 cycles | 8.00 cycles mean and 8 longest in every shape, no cancel later than the first + 8k | `make test` (`cancel_gen_shapes`) |
 | Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +439.9 ps, 0 of 197,078 endpoints failing, 0 slew or capacitance violations (1,037,205 cells, 1,008 macros), on the RTL before the kill request queue, the walker prefetch and the unit splits | `make synth`, `make sta` |
-| Line coverage of the RTL units, whole block | 90% | 99.8%, 905 of 907 points (12 left out with reasons), over the 132 passing tests of the list without its five newest tests | `make coverage` (report of that run) |
-| Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,333 of 1,334 points, same run | `make coverage` (report of that run) |
-| Cover points of the test plan hit | all | 77 of 84 in the same run. The five newest tests hit five more in runs of their own. `parity_events_together` and `long_wait` are unreached, so `make coverage` fails | `make coverage` (report of that run) |
+| Line coverage of the RTL units, whole block | 90% | 99.9%, 906 of 907 points (13 line and branch points left out with reasons), over 141 passing tests: a full `make test` without the four newest tests, merged with a run of those four and of `gate_state_tables` | `make coverage-report` (`scripts/coverage.py --also` for the second folder) |
+| Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,333 of 1,334 points, same runs | `make coverage-report` (same runs) |
+| Cover points of the test plan hit | all | 84 of 84, same runs | `make coverage-report` (same runs) |
 | Formal proofs at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in the formal proofs document) | every proof passes | 9 of 9 pass, the longest (sequencer, pdr) in 73 s | `make formal` |
 | Planted RTL faults caught | all must-kill rows | 51 of 51 must-kill rows killed (the table holds 54 rows, 27 in control logic, with 2 book rows waived and 1 throttle row pending, see Known issues) | `make mutants` |
 
@@ -251,7 +251,6 @@ not finished when these figures were written.
 - The free-list and egress proofs are bounded (depths 40, 40 and 18 after reset), and no proof
   covers liveness, a second reset, parity errors or the egress drain strobes (see the formal proofs
   document).
-- `make coverage` fails, because two cover points of the test plan (`parity_events_together` and
-  `long_wait`) are not reached, and a few line and branch points are not reached either (see the
-  test plan's coverage holes). The coverage report is therefore not yet a step of `make ci`. The
-  line and branch figures are far above the 90% threshold.
+- The coverage report is not yet a step of `make ci`. It passes on the runs above, where every
+  cover point of the test plan is hit. One branch of the cancel builder and two lines of the scope
+  lists are still not reached (see the test plan's coverage holes), far inside the 90% threshold.
