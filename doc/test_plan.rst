@@ -251,8 +251,9 @@ Results
 
 The figures merge a full instrumented ``make test`` of the list without its four newest tests with
 a run, in a second build folder given with ``--also``, of those four (``gate_report_host_wait``,
-``gate_parity_together``, ``gate_cancel_head_parity`` and ``gate_cancel_long_stall``) and of
-``gate_state_tables``, whose scope-list reads were extended. 141 tests were merged.
+``gate_parity_together``, ``gate_cancel_head_parity`` and ``gate_cancel_long_stall``), of
+``gate_state_tables``, whose scope-list reads were extended, and of ``gate_cancel_list_parity`` and
+``gate_cancel_egress``. 141 tests were merged.
 ``book_full_size`` failed in the full run with no output in its log, and ``cancel_gen_scan_scope``
 is a known issue, so neither was counted.
 
