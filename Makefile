@@ -137,6 +137,16 @@ mutants:
 	python3 scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) \
 	  --timeout $(MUTANT_TIMEOUT)
 
+# eqy proofs of the equivalent rows, never part of ci
+EQUIV_TIMEOUT ?= 3600
+
+.PHONY: mutants-equiv
+mutants-equiv:
+	$(call require,python3)
+	$(call require,eqy)
+	python3 scripts/mutants.py equiv --build-dir $(BUILD_DIR)/mutants-equiv --jobs $(JOBS) \
+	  --timeout $(EQUIV_TIMEOUT)
+
 # SymbiYosys proofs, one per unit or sby task, named unit or unit.task, the longest first
 FORMAL_DIR = $(BUILD_DIR)/formal
 FORMAL_PROOFS := sequencer egress.order fifo.depth8 free_list egress.control hold_line \

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL mutants into the mutant table and run them against their tests."""
+"""Draw one-line RTL mutants into the mutant table, run them against their tests and prove
+equivalent ones with eqy."""
 
 import argparse
 import hashlib
@@ -10,6 +11,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -434,6 +436,27 @@ def copy_sources(work):
                         ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
 
 
+def apply_fault(row, work):
+    """Put the row's fault into the copy in work, or return why it cannot be placed."""
+    path = os.path.join(work, row["file"])
+    if not os.path.isfile(path):
+        return f"{row['file']} is missing"
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        # a line moved by edits elsewhere in the file is still the drawn line when it is unique
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return f"line {number} no longer reads as drawn"
+        number = matches[0]
+    line = lines[number - 1]
+    lines[number - 1] = line[:len(line) - len(line.lstrip())] + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return None
+
+
 def run_mutant(row, build, timeout, jobs, baseline):
     work = os.path.join(build, row["id"])
     copy_sources(work)
@@ -442,22 +465,9 @@ def run_mutant(row, build, timeout, jobs, baseline):
     if broken:
         return "baseline-failed", ", ".join(f"{test} {baseline.get(test)}" for test in broken)
 
-    path = os.path.join(work, row["file"])
-    if not os.path.isfile(path):
-        return "line-gone", f"{row['file']} is missing"
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        # a line moved by edits elsewhere in the file is still the drawn line when it is unique
-        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line-gone", f"line {number} no longer reads as drawn"
-        number = matches[0]
-    line = lines[number - 1]
-    lines[number - 1] = line[:len(line) - len(line.lstrip())] + row["new"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
+    gone = apply_fault(row, work)
+    if gone:
+        return "line-gone", gone
 
     results, log = run_tests(work, tests, timeout, jobs, os.path.join(work, "build"))
     with open(os.path.join(work, "mutant.log"), "w") as handle:
@@ -472,20 +482,27 @@ def run_mutant(row, build, timeout, jobs, baseline):
     return "survived", ", ".join(tests)
 
 
-def run(args):
+def select_rows(args, statuses):
+    """Rows named by --ids, otherwise the rows of the given statuses."""
     if not os.path.isfile(args.table):
         sys.exit(f"{args.table}: no mutant table")
     rows = read_rows(args.table)
-    if args.ids:
-        wanted = set(",".join(args.ids).split(","))
-        unknown = wanted - {row["id"] for row in rows}
-        if unknown:
-            sys.exit(f"unknown mutant ids: {', '.join(sorted(unknown))}")
-        selected = [row for row in rows if row["id"] in wanted]
-    else:
-        selected = [row for row in rows if args.all or row["status"] != "pending"]
+    if not args.ids:
+        return rows, [row for row in rows if row["status"] in statuses]
+    wanted = set(",".join(args.ids).split(","))
+    unknown = wanted - {row["id"] for row in rows}
+    if unknown:
+        sys.exit(f"unknown mutant ids: {', '.join(sorted(unknown))}")
+    return rows, [row for row in rows if row["id"] in wanted]
+
+
+def run(args):
+    statuses = ("must-kill", "waived") + (("pending",) if args.all else ())
+    rows, selected = select_rows(args, statuses)
     pending = sum(row["status"] == "pending" for row in rows) - sum(
         row["status"] == "pending" for row in selected)
+    # equivalent rows have no test to fail, so they are proved by make mutants-equiv instead
+    proved = [row["id"] for row in rows if row["status"] == "equivalent" and row not in selected]
     build = os.path.abspath(args.build_dir)
     os.makedirs(build, exist_ok=True)
     jobs = max(1, args.jobs)
@@ -528,11 +545,58 @@ def run(args):
         print(f"not judged: {', '.join(others)}")
     if pending:
         print(f"{pending} pending rows not run, their units have not joined CI")
+    if proved:
+        print(f"{len(proved)} equivalent rows not run, proved by make mutants-equiv: "
+              f"{', '.join(proved)}")
     print(f"mutants: {count['killed']} killed, {count['survived']} survived, "
           f"{count['not-built']} not built")
-    if not selected and not pending:
+    if not selected and not pending and not proved:
         sys.exit("no mutant rows in the table")
     if any(row["status"] == "must-kill" and result != "killed" for row, result, _ in outcomes):
+        sys.exit(1)
+
+
+def prove_row(row, build, timeout, jobs):
+    """Run the row's eqy proof, the original sources as gold and the faulty copy as gate."""
+    config = os.path.join(ROOT, "dv", "mutants", "equiv", f"{row['id']}.eqy")
+    if not os.path.isfile(config):
+        return "no-proof", f"{os.path.relpath(config, ROOT)} is missing"
+    work = os.path.join(build, row["id"])
+    copy_sources(os.path.join(work, "gold"))
+    copy_sources(os.path.join(work, "gate"))
+    gone = apply_fault(row, os.path.join(work, "gate"))
+    if gone:
+        return "line-gone", gone
+
+    start = time.monotonic()
+    status, output = execute(["eqy", "-f", "-j", str(jobs), "-d", "eqy", config], work, timeout)
+    seconds = time.monotonic() - start
+    with open(os.path.join(work, "eqy.log"), "w") as handle:
+        handle.write(output)
+    if status is None:
+        return "time-out", f"after {seconds:.0f} s"
+    # eqy leaves a file named after its result in the work directory
+    found = [name for name in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR")
+             if os.path.isfile(os.path.join(work, "eqy", name))]
+    verdict = found[0] if len(found) == 1 else "ERROR"
+    if status != 0 and verdict == "PASS":
+        verdict = "ERROR"
+    return verdict, f"{seconds:.0f} s, log {os.path.join(work, 'eqy.log')}"
+
+
+def equiv(args):
+    _, selected = select_rows(args, ("equivalent",))
+    if not selected:
+        sys.exit("no equivalent rows in the table")
+    build = os.path.abspath(args.build_dir)
+    outcomes = [(row, *prove_row(row, build, args.timeout, max(1, args.jobs)))
+                for row in selected]
+    for row, verdict, detail in outcomes:
+        place = f"{os.path.basename(row['file'])}:{row['line']}"
+        print(f"{row['id']:6} {row['status']:10} {place:28} {verdict:10} {detail}")
+    passed = sum(verdict == "PASS" for _, verdict, _ in outcomes)
+    print(f"equivalence proofs: {passed} of {len(outcomes)} pass")
+    if passed != len(outcomes):
         sys.exit(1)
 
 
@@ -559,9 +623,16 @@ def main():
     running.add_argument("--build-dir", default=os.path.join(
         os.environ.get("BUILD_DIR", os.path.join(ROOT, "build")), "mutants"))
 
+    proving = commands.add_parser("equiv", help="prove equivalent rows with eqy")
+    proving.add_argument("--ids", action="append", default=[])
+    proving.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    proving.add_argument("--timeout", type=float, default=3600, help="wall clock per row, s")
+    proving.add_argument("--build-dir", default=os.path.join(
+        os.environ.get("BUILD_DIR", os.path.join(ROOT, "build")), "mutants-equiv"))
+
     args = parser.parse_args()
     args.table = os.path.abspath(args.table)
-    draw(args) if args.command == "draw" else run(args)
+    {"draw": draw, "run": run, "equiv": equiv}[args.command](args)
 
 
 if __name__ == "__main__":
