@@ -182,7 +182,9 @@ failing cases and fixed in the plan.
      - high
      - The live count is kept modulo 2^16 and a pair is freed only in a commit that ends one of its
        orders.
-     - Exposure unit test (freeing only with an ending order). The wrap itself is not tested.
+     - Exposure unit test (freeing only with an ending order), ``gate_live_count_wrap`` (every
+       slot of the book at default sizes on one pair, its live count read back as zero and the
+       pair still held).
    * - S3
      - An unlink reads a bad link and writes its neighbours with good parity, so a later pass meets
        no error and misses an order in scope.
@@ -203,7 +205,8 @@ failing cases and fixed in the plan.
      - medium
      - The compare is formed by the sign of a carry-save difference beside the subtract, and the
        candidate side is computed a cycle earlier, so C0 only selects.
-     - No timing run yet (known issues).
+     - ``make synth`` and ``make sta`` (no failing endpoint after synthesis, without placement,
+       on the RTL before the unit splits, see the known issues).
    * - S6
      - A host write with injected parity is forwarded to an order 2 cycles later without its parity
        error, and a repairing write leaves a stale one.
@@ -236,12 +239,16 @@ failing cases and fixed in the plan.
      - A free-list word flips and a new order overwrites a live order's slot.
      - medium
      - Free-list entries carry parity, and a bad entry is dropped and logged as table 14.
-     - The book designer's directed test only. Not injected at the top level.
+     - Book unit test (free-list words spoiled in the RAM model), ``gate_free_list_parity`` (a
+       word spoiled through a checker bound into the free list, the slot lost until reset and the
+       event logged as table 14).
    * - S12
      - Two parity events in one cycle leave the count and the logged table open.
      - medium
      - Every event counts, and the logged one is chosen by a fixed order of sources.
-     - Control unit test.
+     - Control unit test, ``gate_parity_together`` (host reads of a bad account entry started from
+       8 cycles before to 40 cycles after the first beat of an order on a bad instrument entry,
+       ``PARITY_COUNT`` checked).
    * - S13
      - Parity injection reaches only host-writable tables, so errors in the book, the lists and the
        free list cannot be made at the ports.

@@ -513,8 +513,8 @@ does with them). List, free-list and walker events can only come from a faulty R
 cycle is not specified.
 
 Every event is counted. When several events arise in one cycle, the one logged is chosen in this
-order: an order-side message, a report, the scope lists or the walker, the free list, a host
-read.
+order: an order-side message, a report, the scope lists or the walker, the free list, the build of
+a generated cancel, a host read.
 
 Reference prices
 ----------------
@@ -630,12 +630,15 @@ Reports
 -------
 
 The report stream follows the order ingress rules for ``tkeep``, ``tuser``, the 192-byte limit and
-the six-cycle spacing of first beats, but reports may have gaps. A report's timeline starts from the
-cycle r_end in which its ``tlast`` is transferred. Reports are scheduled in arrival order at
-r_sched = max(r_end, r_sched of the previous report + 6), so at most one report enters the
-extractor every six cycles. A framing fault, truncation, length fault, missing template match,
-parity error or field error makes the report invalid (a report uses the bank that was active in
-the cycle of its first beat). ``SESSION.ENABLE`` does not apply to reports.
+the six-cycle spacing of first beats, but reports may have gaps. ``s_report_tready`` stays high from
+a report's first beat to its ``tlast``. Between reports it is high once the init sweep has finished
+and at least 6 cycles have passed since the previous first beat, and it never waits for the egress
+or for the notice and audit streams. A report's timeline starts from the cycle r_end in which its
+``tlast`` is transferred. Reports are scheduled in arrival order at r_sched = max(r_end, r_sched of
+the previous report + 6), so at most one report enters the extractor every six cycles. A framing
+fault, truncation, length fault, missing template match, parity error or field error makes the
+report invalid (a report uses the bank that was active in the cycle of its first beat).
+``SESSION.ENABLE`` does not apply to reports.
 
 Three counters follow a report. ``REPORTS_BY_KIND`` counts every report that extracts without a
 fault, by kind. ``REPORTS_INVALID`` counts every report that does not, and every report that is
@@ -664,14 +667,14 @@ An operation sees the state left by every commit before its own, including those
 just before it. The state changes of a rejected order-side message, an invalid report and a report
 with a parity error are discarded.
 
-Reports are expected to answer messages that have left the egress. A report is applied as
-specified below when the new order that inserted its key committed at least 32 cycles before the
-report, and, for a fill, when no replace ack of its order committed less than 32 cycles after the
-replace that it acknowledged. Otherwise the gate either applies the report as specified or counts
-it in ``REPORTS_UNKNOWN`` without effect. No exchange can produce these cases, because an
-order-side message leaves the egress 7 cycles after its commit and a report commits at least 25
-cycles after its ``tlast``. A fill for an order whose replace has committed but is not yet
-acknowledged is an ordinary case and is applied as specified.
+Reports are expected to answer messages that have left the egress. A report is applied as specified
+below when the new order that inserted its key committed at least 32 cycles before the report, and,
+for a fill, when no replace ack of its order committed less than 32 cycles after the replace that it
+acknowledged. Otherwise the gate either applies the report as specified or counts it in
+``REPORTS_UNKNOWN`` without effect. No exchange can produce these cases, because an order-side
+message leaves the egress 7 cycles after its commit and a report that answers it commits at least
+T_R cycles after its ``tlast``, which comes after that departure. A fill for an order whose replace
+has committed but is not yet acknowledged is an ordinary case and is applied as specified.
 
 Open-order book
 ~~~~~~~~~~~~~~~
@@ -1220,9 +1223,11 @@ beyond an entry's width are written as zero by a read and ignored by a write.
      - no
      - RO
 
-A write to a read-only table answers ``SLVERR``. A host write to the account exposure, the position
-table or a throttle table replaces the whole entry and is a commit of its own (see State and commit
-order). Software that writes them takes over keeping them consistent with the book.
+A write to a read-only table answers ``SLVERR``. Table numbers 14 (free list) and 15 (the walker's
+record of cancelled slots) appear only in ``PARITY_LOG``, and a table command with either answers
+``SLVERR``. A host write to the account exposure, the position table or a throttle table replaces
+the whole entry and is a commit of its own (see State and commit order). Software that writes them
+takes over keeping them consistent with the book.
 
 Entry layouts
 ~~~~~~~~~~~~~

@@ -65,7 +65,7 @@ each C0 on ``ptg_commit_if`` in the same cycle.
      - Work
    * - before C0
      - Prefetch. Each unit reads the entries the operation will use, early enough for the RAM
-       latency, and corrects them from its history of applied writes.
+       latency, and corrects them with every write applied after the read.
    * - C0
      - Each unit takes the candidates of the operation two cycles earlier (registered at the end of
        that operation's C1) when ``commit.apply`` is high in this cycle, and otherwise its own
@@ -76,22 +76,33 @@ each C0 on ``ptg_commit_if`` in the same cycle.
        all registered.
    * - C0 + 2
      - The verdict (orders) or the apply decision (reports) is formed from the registered results,
-       ``commit.apply`` carries it to every unit, and applied candidates enter the history and the
-       write queue. The book sends the list change of an applied operation on ``ptg_list_if``.
+       ``commit.apply`` carries it to every unit, and applied candidates are written or queued for
+       the RAM. The book sends the list change of an applied operation on ``ptg_list_if``.
 
 Because ``commit.apply`` is formed from registered results in the cycle in which the next
 operation may be in C0, it selects that operation's inputs with a multiplexer and never waits. An
 operation three cycles earlier has its ``commit.apply`` in the cycle before C0, so the last
-correction stage before C0 takes its candidates in the same way. An operation four or more cycles
-earlier is in the history. Candidates and history entries carry the parity state of the entry with
-the data (bad after an injected host write, good after any other write), so that forwarding
-reports a parity error exactly when the RAM would. Each unit sizes its history so
-that it holds every applied write from the oldest prefetch still in flight to the newest C0, and
-asserts that it never drops one that a prefetch may still need.
+correction stage before C0 takes its candidates in the same way. The writes of operations four or
+more cycles earlier are already in the prefetched entry. Candidates and forwarded entries carry
+the parity state of the entry with the data (bad after an injected host write, good after any
+other write), so that forwarding reports a parity error exactly when the RAM would.
 
-Writes leave the history for the RAM through a short queue in cycles without a read of higher
-priority. The RAM priority is order prefetch, report prefetch, writes, then host access. Per six
-cycles no table sees more than four accesses from orders and reports, so the queue drains.
+The units keep their writes in one of three ways:
+
+* The exposure, position and account throttle stores (``ptg_exposure_store``) hold the RAM for a
+  candidate in its C0 + 2, ahead of every read, and write it there when it is applied. The same
+  write replaces the matching entries of the prefetches that wait in the store, so a read issued
+  later finds it in the RAM. Of the reads, an order prefetch goes first, then a report prefetch,
+  then a host read.
+* The book index and the order store push applied writes into a short queue (``ptg_shift_queue``)
+  and lay every queued write over the data of each read. A queued write goes to the RAM in a cycle
+  without a lookup or host read. The book index serves an order read before a report read, and
+  the order store the reverse, because there a report's prefetch deadline is the tighter one. The
+  order store gives the walker only the cycles that nothing else wants.
+* The scope lists keep a history of applied writes, which stays visible until every read issued
+  before a write has returned.
+
+Per six cycles no table sees more than four accesses from orders and reports, so the queues drain.
 
 Apply
 -----
@@ -103,10 +114,11 @@ Apply
   in an entry it uses,
 * a host write is always applied.
 
-For a report, the book's parity error counts whenever the report is valid, and the exposure and
-position errors count only when the book found the order. A report not applied for parity raises
-the global kill (bad book entry) or the kill of the order's account, and is counted in
-``REPORTS_INVALID``. A valid report whose order was not found is counted in ``REPORTS_UNKNOWN``.
+For a report, the book's parity error counts whenever the report is valid, and the exposure,
+position and throttle errors (the last only with ``RATIO_EN``) count only when the book found the
+order. A report not applied for parity raises the global kill (bad book entry) or the kill of the
+order's account, and is counted in ``REPORTS_INVALID``. A valid report whose order was not found is
+counted in ``REPORTS_UNKNOWN``.
 
 Timeline of an order-side message
 ---------------------------------
@@ -143,7 +155,7 @@ fill quantity x abs(pending price) through two instances of ``ptg_mul_sat`` and 
 comparing the price then held with the two it multiplied. Every unit keeps the prefetched data of a
 report in a queue of ``REPORT_QUEUE_DEPTH`` entries and pops it at the report's C0.
 
-When the key was found only through the history (inserted after the report's prefetch), the slot
+When the key was found only after the report's prefetch (inserted by a later commit), the slot
 found at C0 differs from the slot prefetched, or the price held at C0 is neither of the two
 multiplied, the book marks the report unknown, as the specification allows for a report that races
 its own order. Exposure and position assert that the account and pair on ``ptg_book_if`` of an
@@ -190,8 +202,8 @@ Interfaces
      - ``REPORTS_UNKNOWN`` and ``REPORTS_INVALID`` strobes
    * - ``ptg_table_if``
      - table access to each unit
-     - host reads and writes, one at a time; a write to the exposure or position table is
-       committed through the sequencer, whose ``monitor`` port sees the request
+     - host reads and writes, one at a time; a write to the exposure, position or a throttle
+       table is committed through the sequencer, whose ``monitor`` port sees the request
 
 Reservation arithmetic
 ----------------------
@@ -236,13 +248,12 @@ is not effective and changes no reservation.
 Throttles
 ---------
 
-``ptg_throttle`` follows the commit window of the exposure engine. The account entry is read
-through the same store module as the exposure (``ptg_exposure_store`` with a history and a write
-queue), and the 64 session TATs sit in flops with parity. Everything that does not depend on state
-is formed before C0: now + L and now + I for both buckets, the window number now >> ``WINDOW_SHIFT``
-and ``BASE_ALLOWANCE`` + ``FILL_RATIO``. C1 holds one 64-bit compare or add per path, the
-conformance compares, TAT + I beside the precomputed now + I, the window compare and the credit
-arithmetic, with the candidates picked by multiplexers.
+``ptg_throttle`` follows the commit window of the exposure engine. The account entry is read through
+the same store module as the exposure (``ptg_exposure_store``), and the 64 session TATs sit in flops
+with parity. Everything that does not depend on state is formed before C0: now + L and now + I for
+both buckets, the window number now >> ``WINDOW_SHIFT`` and ``BASE_ALLOWANCE`` + ``FILL_RATIO``. C1
+holds one 64-bit compare or add per path, the conformance compares, TAT + I beside the precomputed
+now + I, the window compare and the credit arithmetic, with the candidates picked by multiplexers.
 
 A fill needs the ratio fields of its order's account. The book's prefetch strobe names the account
 by r_sched + 16, and the throttle unit reads the account config through a report-side port of the
