@@ -143,19 +143,19 @@ Parameters
      - Order-to-fill ratio window present.
    * - ``NUM_ACCOUNTS``
      - 4,096
-     - Accounts, a power of two.
+     - Accounts, a power of two from 2 to 4,096 (the account part of the position key).
    * - ``NUM_INSTRUMENTS``
      - 65,536
-     - Instruments, a power of two.
+     - Instruments, a power of two from 2 to 65,536.
    * - ``NUM_ORDERS``
      - 65,536
-     - Order-store slots (live orders), a power of two.
+     - Order-store slots (live orders), a power of two from 8 to 65,536.
    * - ``NUM_POSITION_BUCKETS``
      - 2,048
-     - Position-table buckets of eight ways, a power of two.
+     - Position-table buckets of eight ways, a power of two from 2 to 2,048.
    * - ``NUM_BOOK_BUCKETS``
      - 8,192
-     - Book-index buckets per half, eight ways each, a power of two.
+     - Book-index buckets per half, eight ways each, a power of two from 2 to 8,192.
 
 With a feature parameter at 0 its logic is absent, its registers read as zero and ignore writes,
 and its port stays idle (``tvalid`` low). The check it performs always passes.
@@ -990,14 +990,15 @@ a long hold checks that ``SHADOW_HOLD`` is clear before it starts a banked write
 Reset and init
 ~~~~~~~~~~~~~~
 
-The block has one clock and one reset, so a reset always covers the whole block. In every cycle in which ``rst_n``
-is low, every ready and valid output is low and ``irq`` is low, so no transfer completes on any
-port during reset. Reset clears the control state, registers, counters, kill state and the flop
-tables (templates invalid, sessions disabled), then an init sweep writes every SRAM entry to zero
-data with valid parity (configs disabled, reference prices invalid, state tables empty, every
-order slot in the free list). The sweep takes at most 2 x max(``NUM_INSTRUMENTS``,
-``NUM_ACCOUNTS``, ``NUM_ORDERS``) + 64 cycles. Until it ends (``STATUS.INIT_DONE``) the stream ports are not ready and table commands answer
-``SLVERR``, while register reads and writes work from the first cycle after reset.
+The block has one clock and one reset, so a reset always covers the whole block. In every cycle in
+which ``rst_n`` is low, every ready and valid output is low and ``irq`` is low, so no transfer
+completes on any port during reset. Reset clears the control state, registers, counters, kill state
+and the flop tables (templates invalid, sessions disabled), then an init sweep writes every SRAM
+entry to zero data with valid parity (configs disabled, reference prices invalid, state tables
+empty, every order slot in the free list). The sweep takes at most 2 x max(``NUM_INSTRUMENTS``,
+``NUM_ACCOUNTS``, ``NUM_ORDERS``, ``NUM_BOOK_BUCKETS``, ``NUM_POSITION_BUCKETS``) + 64 cycles. Until
+it ends (``STATUS.INIT_DONE``) the stream ports are not ready and table commands answer ``SLVERR``,
+while register reads and writes work from the first cycle after reset.
 
 Host interface
 --------------
