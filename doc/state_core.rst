@@ -19,8 +19,8 @@ Units
      - Role
    * - ``ptg_sequencer``
      - none
-     - commit schedule, apply decision, report counters and report parity events (logged event
-       chosen by ``ptg_parity_select``, shared with the verdict), kill raise
+     - commit schedule, apply decision, report counter strobes and report parity events (logged
+       event chosen by ``ptg_parity_select``, shared with the verdict), kill raise
    * - ``ptg_book``
      - book index (``ptg_book_index``), order store, free list (``ptg_free_list``), their write
        queues (``ptg_shift_queue``)
