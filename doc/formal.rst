@@ -85,9 +85,9 @@ smaller depth. First beats can reach the egress from cycle 6, so ``egress.order`
 of traffic and ``egress.control`` 34. The free list finishes its init sweep in cycle 18 and then
 has 22 cycles of traffic.
 
-On the shared 8-core build machine, with other jobs running, ``make -j2 formal`` took 4 minutes
-28 seconds. The longest proofs were the sequencer (158 s), the free list (99 s), ``fifo.depth8``
-(87 s) and ``egress.control`` (74 s).
+On the shared 8-core build machine, with other jobs running, ``make formal`` with one job took
+3 minutes 54 seconds, and all nine proofs passed. The longest proofs were the sequencer (71 s), the
+free list (48 s), ``egress.control`` (34 s) and ``fifo.depth8`` (32 s).
 
 Environments
 ------------
