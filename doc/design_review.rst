@@ -44,8 +44,10 @@ known issues of the README.
      - Session 9 is killed with mass cancel while 63 sessions keep the egress full. No message
        boundary ever finds no released beat waiting, so no cancel goes out.
      - high
-     - A due cancel takes the next message boundary ahead of released messages, and ingress credit
-       counts the beats of waiting cancels.
+     - A due cancel takes the next message boundary ahead of released messages, and the released
+       beats wait in the egress FIFO. The ingress credit does not count waiting cancels. A new
+       message starts only on an empty egress FIFO (R5), and while cancels flow the audit unit keeps
+       room for their records.
      - ``gate_cancel_rate`` (session, account and global passes beside 48-byte orders back to
        back on the other sessions, the cancel interval measured, nothing lost), the egress and
        cancel-path unit tests.
