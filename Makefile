@@ -20,8 +20,9 @@ FLOW_DIR ?= $(BUILD_DIR)/flow
 
 VERILATOR_LINT := verilator --lint-only -Wall --assert --top-module $(TOP) rtl/lint/verilator.vlt
 SLANG_LINT := slang -f rtl/lint/slang.f --top $(TOP)
+FLOW_CONFIG ?= config.mk
 ORFS = cd $(FLOW_DIR) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-	make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+	make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/$(FLOW_CONFIG)
 
 require = @command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 sources = $(filter %.sv %.svh %.v,$(file < $(1)))
@@ -175,6 +176,17 @@ synth-units: flow-setup
 	$(ORFS) FLOW_VARIANT=units SYNTH_HIERARCHICAL=1 synth
 	python3 scripts/unit_area.py $(FLOW_DIR)/reports/asap7/$(TOP)/units/synth_stat.txt
 
+# one unit alone at default sizes, its interface ports flattened into plain ports
+UNIT ?= ptg_kill
+.PHONY: synth-unit sta-unit
+synth-unit: FLOW_CONFIG = unit.mk
+synth-unit: flow-setup
+	$(ORFS) FLOW_VARIANT=$(UNIT) PTG_UNIT=$(UNIT) synth
+	python3 scripts/unit_area.py --top $(UNIT) $(FLOW_DIR)/reports/asap7/$(TOP)/$(UNIT)/synth_stat.txt
+
+sta-unit:
+	$(MAKE) sta STA_VARIANT=$(UNIT) STA_DESIGN=$(UNIT)
+
 pnr: flow-setup
 	$(ORFS) FLOW_VARIANT=reduced VERILOG_TOP_PARAMS="$(PNR_PARAMS)"
 
@@ -183,7 +195,9 @@ pnr: flow-setup
 STA_PATHS ?= 30
 STA_MARGIN ?= 0
 STA_DIR = $(FLOW_DIR)/sta
-STA_NETLIST = $(FLOW_DIR)/results/asap7/$(TOP)/full/1_2_yosys.v
+STA_VARIANT ?= full
+STA_DESIGN ?= $(TOP)
+STA_NETLIST = $(FLOW_DIR)/results/asap7/$(TOP)/$(STA_VARIANT)/1_2_yosys.v
 STA_EXE ?= $(or $(shell command -v sta),$(wildcard $(FLOW_HOME)/../tools/install/OpenROAD/bin/sta))
 STA_SECTIONS := summary units paths rules end
 
@@ -198,7 +212,7 @@ sta: flow-setup
 	  test -f $$file || { echo "error: liberty file $$file is missing" >&2; exit 1; }; \
 	done; \
 	STA_LIBERTY="$$liberty" STA_NETLIST=$(STA_NETLIST) STA_SDC=$(CURDIR)/syn/constraint.sdc \
-	  STA_TOP=$(TOP) STA_PATHS=$(STA_PATHS) STA_MARGIN=$(STA_MARGIN) \
+	  STA_TOP=$(STA_DESIGN) STA_PATHS=$(STA_PATHS) STA_MARGIN=$(STA_MARGIN) \
 	  STA_REPORT=$(STA_DIR)/report.txt \
 	  $(STA_EXE) -no_init -no_splash -exit syn/sta.tcl > $(STA_DIR)/sta.log 2>&1 || \
 	  { tail -n 20 $(STA_DIR)/sta.log >&2; echo "error: sta failed, log in $(STA_DIR)/sta.log" >&2; exit 1; }

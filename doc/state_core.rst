@@ -39,9 +39,12 @@ Units
      - account throttle (RAM), session TATs (flops)
      - ``SESSION_THROTTLE``, ``ACCOUNT_THROTTLE``, ``RATIO``, fill credits
    * - ``ptg_kill``
-     - kill bits, request queue, released kill bits, pending-pass bits
-     - ``KILL_CONTROL``, the four-cycle rule, kills raised by reports, request release, pass
-       selection, the walker's kill view
+     - line of recent kill writes, kill bits of the pipeline and register views
+     - ``KILL_CONTROL``, the four-cycle rule, kills raised by reports, the change flag, the
+       account kill of a walker visit
+   * - ``ptg_kill_pass``
+     - request queue, overflow set, pending-pass bits
+     - request release, pass selection, the walker's kill view
    * - ``ptg_cancel_gen``
      - handed-slot marks (RAM)
      - the walker: list walk, order-store visit, scan after a list parity error
@@ -185,6 +188,10 @@ Interfaces
    * - ``ptg_kill_host_if``
      - control and sequencer to kill
      - ``KILL_CONTROL`` writes, register views, kills raised by reports
+   * - ``ptg_kill_state_if``
+     - kill to its pass side
+     - the write and raise of cycle now - 3 and whether each starts a run, the register view,
+       pass writes not yet visible; the account of a visit in one cycle and its kill in the next
    * - ``ptg_report_event_if``
      - sequencer to control
      - ``REPORTS_UNKNOWN`` and ``REPORTS_INVALID`` strobes
@@ -253,17 +260,58 @@ Mass cancel
 -----------
 
 Every ``KILL_CONTROL`` write that sets a kill or asks for a pass, and every kill raised by a
-report, takes a place in the request queue of ``ptg_kill``. The queue holds 32 requests in write
-order, each with its write cycle and the count of messages started by w + 3. Only the oldest
+report, takes a place in the request queue of ``ptg_kill_pass``. The queue holds 32 requests in
+write order, each with its write cycle and the count of messages started by w + 3. Only the oldest
 request is compared with the drain count (``ptg_drain_if``), so one comparator serves the queue,
 and a released request with ``MASS_CANCEL`` sets its scope's pending-pass bit. A set that finds
-its kill clear starts a run, and the walker's kill view counts the kill only once no such set of
-the visited order's global, session or account kill waits in the queue or the overflow set. The
-queue entries are compared with the three scopes of each visit, and a clear withdraws the waiting
-sets of its scope. A full queue spills into one overflow set.
-The pass selector copies the pending bits when it starts a search and runs a pipelined find-first
-(``ptg_find_first``) over 64 groups of 64 account bits on the copy, global first, then sessions,
-then accounts, so releases during a search do not restart it.
+its kill clear starts a run, and a clear withdraws the waiting sets of its scope. A full queue
+spills into one overflow set.
+
+``ptg_kill`` keeps the kill state and ``ptg_kill_pass`` the requests, joined by
+``ptg_kill_state_if``. The account kill of ``ACCOUNT_KILL_STATE``, the account kill that a write
+finds when it becomes visible and the account kill of a walker visit come from one function, which
+corrects the account's pipeline bit with the line's writes from the oldest stage down to a given
+one. Beside the pipeline account bits, the pass
+side keeps three vectors of one bit per scope (4,161 bits at the default sizes):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Vector
+     - Content
+     - Reason
+   * - ``ready_scopes``
+     - pending-pass bits
+     - Every scope has its own pending bit, and any number of scopes can wait for the walker.
+   * - ``overflow_pass``
+     - scopes of the pass requests in the overflow set
+     - The overflow set takes any number of requests while the queue stays full and releases them
+       all in one cycle.
+   * - ``overflow_set``
+     - scopes whose run waits in the overflow set
+     - The walker's kill view must name exactly the scopes whose runs are not yet released. A pass
+       request need not start a run and a run need not ask for a pass, so the two sets cannot
+       share a vector.
+
+The pass selector keeps no copy of the pending bits. In every cycle in which it is idle and does
+not choose, it registers from the pending bits the global bit, the 64 session bits, one flag per
+group of 64 account bits, the number of the first flagged group and that group's 64 bits. A choice
+in cycle s thus reads the bits of cycle s - 1, and the selector holds these registers until the
+walker takes the offer. It finds the first session in cycle s and the first bit of the group in
+s + 1, so an account is offered in s + 3. A pending bit is cleared only by a take, so the offered
+scope is still pending when it is taken, and a release during the search sets a bit that the next
+choice reads.
+
+The walker's kill view answers a visit of cycle c in c + 3 from the register view of c + 2.
+``ptg_kill`` registers the visited account's kill in c + 1 with every write up to now - 3 applied.
+``ptg_kill_pass`` compares the visit's session and account and the global scope with the 32 queue
+entries in c + 1 and registers the result with the head entry kept apart. In c + 2 it drops the
+head entry if it was released in c + 1, adds a run pushed or joined in c + 1, and reads the
+overflow set. A clear in c + 1 also withdraws runs, which the registered result misses, but the
+kill of that scope then reads clear in c + 2, and a raise in the same cycle starts a new run. The
+view counts a kill only while no run of the visited order's global, session or account kill
+waits.
 
 ``ptg_cancel_gen`` walks the scope's list through a read port of ``ptg_scope_lists``
 (``ptg_scope_lists_walk``) and reads each visited order through a read port of the order store in

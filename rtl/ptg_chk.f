@@ -20,6 +20,7 @@ rtl/chk/ptg_framer_chk.sv
 rtl/chk/ptg_free_list_chk.sv
 rtl/chk/ptg_hold_line_chk.sv
 rtl/chk/ptg_kill_chk.sv
+rtl/chk/ptg_kill_pass_chk.sv
 rtl/chk/ptg_lookup_chk.sv
 rtl/chk/ptg_mul_sat_chk.sv
 rtl/chk/ptg_notice_chk.sv

@@ -18,6 +18,7 @@ rtl/if/ptg_parity_if.sv
 rtl/if/ptg_commit_if.sv
 rtl/if/ptg_cancel_if.sv
 rtl/if/ptg_kill_if.sv
+rtl/if/ptg_kill_state_if.sv
 rtl/if/ptg_result_if.sv
 rtl/if/ptg_book_if.sv
 rtl/if/ptg_prefetch_if.sv
@@ -46,6 +47,7 @@ rtl/ptg_lookup.sv
 rtl/ptg_collar.sv
 rtl/ptg_checks.sv
 rtl/ptg_find_first.sv
+rtl/ptg_kill_pass.sv
 rtl/ptg_kill.sv
 rtl/ptg_verdict.sv
 rtl/ptg_egress.sv

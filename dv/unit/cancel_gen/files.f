@@ -5,6 +5,7 @@ rtl/if/ptg_table_if.sv
 rtl/if/ptg_parity_if.sv
 rtl/if/ptg_ctrl_if.sv
 rtl/if/ptg_kill_if.sv
+rtl/if/ptg_kill_state_if.sv
 rtl/if/ptg_kill_host_if.sv
 rtl/if/ptg_frame_if.sv
 rtl/if/ptg_drain_if.sv
@@ -20,6 +21,7 @@ rtl/ptg_scope_lists_update.sv
 rtl/ptg_scope_lists_walk.sv
 rtl/ptg_scope_lists.sv
 rtl/ptg_find_first.sv
+rtl/ptg_kill_pass.sv
 rtl/ptg_kill.sv
 rtl/ptg_cancel_gen_marks.sv
 rtl/ptg_cancel_gen_visit.sv
@@ -30,6 +32,7 @@ rtl/chk/ptg_scope_lists_table_chk.sv
 rtl/chk/ptg_scope_lists_chk.sv
 rtl/chk/ptg_scope_lists_walk_chk.sv
 rtl/chk/ptg_kill_chk.sv
+rtl/chk/ptg_kill_pass_chk.sv
 rtl/chk/ptg_cancel_gen_marks_chk.sv
 rtl/chk/ptg_cancel_gen_visit_chk.sv
 rtl/chk/ptg_cancel_gen_chk.sv

@@ -11,6 +11,7 @@ rtl/if/ptg_record_if.sv
 rtl/if/ptg_report_event_if.sv
 rtl/if/ptg_kill_host_if.sv
 rtl/if/ptg_kill_if.sv
+rtl/if/ptg_kill_state_if.sv
 rtl/if/ptg_pass_status_if.sv
 rtl/if/ptg_cancel_layout_if.sv
 rtl/if/ptg_frame_if.sv
@@ -24,6 +25,7 @@ rtl/ptg_parity_log.sv
 rtl/ptg_counters.sv
 rtl/ptg_control.sv
 rtl/ptg_find_first.sv
+rtl/ptg_kill_pass.sv
 rtl/ptg_kill.sv
 rtl/chk/ptg_axil_chk.sv
 rtl/chk/ptg_cancel_layout_read_chk.sv
@@ -32,4 +34,5 @@ rtl/chk/ptg_parity_log_chk.sv
 rtl/chk/ptg_counters_chk.sv
 rtl/chk/ptg_control_chk.sv
 rtl/chk/ptg_kill_chk.sv
+rtl/chk/ptg_kill_pass_chk.sv
 dv/unit/control/tb_ptg_control.sv

@@ -670,6 +670,73 @@ module tb_ptg_kill;
            ));
   endtask
 
+  // Releases during an account search and releases racing a take. With nothing in flight a
+  // request of cycle w is released in w + 36, so the first request of a case is released in r,
+  // chosen in r + 2 and offered in r + 3 (session) or r + 5 (account). The second request of the
+  // case is written gap cycles after the first.
+  typedef struct {
+    int first_scope;
+    int first_id;
+    int second_scope;
+    int second_id;
+    int gap;
+    bit second_pass;
+  } race_t;
+
+  localparam int RaceSpacing = 120;
+
+  task automatic run_search_races();
+    race_t races[$];
+    int base;
+    int expected[$];
+    // a lower account of the same group, released from the cycle before the choice to the take
+    for (int gap = 1; gap <= 5; gap++)
+      races.push_back('{ScopeAccount, 10, ScopeAccount, 3, gap, 1'b1});
+    // a lower group and a session, released in the cycle of the choice
+    races.push_back('{ScopeAccount, 70, ScopeAccount, 3, 2, 1'b1});
+    races.push_back('{ScopeAccount, 70, ScopeSession, 5, 2, 1'b1});
+    // the chosen account again during its search, in the take cycle and in the cycle after
+    races.push_back('{ScopeAccount, 20, ScopeAccount, 20, 2, 1'b0});
+    races.push_back('{ScopeAccount, 20, ScopeAccount, 20, 5, 1'b0});
+    races.push_back('{ScopeAccount, 20, ScopeAccount, 20, 6, 1'b1});
+    // the same race for a session pass, taken in r + 3
+    races.push_back('{ScopeSession, 7, ScopeSession, 7, 3, 1'b0});
+    races.push_back('{ScopeSession, 7, ScopeSession, 7, 4, 1'b1});
+
+    start_run(RaceSpacing * (races.size() + 1));
+    finish_schedule();
+    foreach (races[i]) begin
+      base = 20 + RaceSpacing * i;
+      plan_write(base, races[i].first_scope, races[i].first_id, 1'b1, 1'b1);
+      plan_write(base + races[i].gap, races[i].second_scope, races[i].second_id, 1'b1, 1'b1);
+    end
+    pass_length_max = 20;
+    focus_session   = 5;
+    focus_account   = 3;
+    random_visits   = 1'b0;
+    reset_dut();
+
+    foreach (races[i]) begin
+      base = 20 + RaceSpacing * i;
+      taken_scopes.delete();
+      run_until(base + RaceSpacing);
+      expected = '{scope_index(races[i].first_scope, races[i].first_id)};
+      if (races[i].second_pass) begin
+        expected.push_back(scope_index(races[i].second_scope, races[i].second_id));
+      end
+      if (taken_scopes != expected) begin
+        fail($sformatf(
+             "race %0d (second request %0d cycles later): passes %p, expected %p",
+             i,
+             races[i].gap,
+             taken_scopes,
+             expected
+             ));
+      end
+    end
+    $display("%0d release races checked", races.size());
+  endtask
+
   task automatic run_stream(int cycles);
     start_run(cycles);
     plan_messages(8, cycles / 3, 20, cycles / 6, cycles / 6 + 400, 250);
@@ -705,6 +772,7 @@ module tb_ptg_kill;
     rst_n = 1'b0;
 
     run_t3();
+    run_search_races();
     run_stream(stream_cycles);
 
     $display("%0d requests released from the queue, %0d overflow releases after %0d joins",
