@@ -377,8 +377,8 @@ Where the fix column names no change, the case stays in the known issues of the 
        cycle it is due and p the release of the request ahead, so it never waits for later
        writes. A full queue spills into an overflow set released with the rule of its newest
        request. A pass taken in cycle t serves every request of its scope released by t. The
-       walker chooses from a copy of the pending bits, so releases during the search do not
-       restart it.
+       walker chooses from registered flags and the first group's bits of the cycle before the
+       choice, so releases during the search do not restart it.
      - Kill unit tests (``kill_1``, ``kill_2``, ``kill_default``: writes every 2 to 10 cycles
        across scopes with drain stalls that fill the queue, every offer checked against a model),
        ``gate_cancel_kill_stream`` (every pass of such a stream predicted by the model).

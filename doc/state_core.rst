@@ -271,8 +271,8 @@ spills into one overflow set.
 ``ptg_kill_state_if``. The account kill of ``ACCOUNT_KILL_STATE``, the account kill that a write
 finds when it becomes visible and the account kill of a walker visit come from one function, which
 corrects the account's pipeline bit with the line's writes from the oldest stage down to a given
-one. Beside the pipeline account bits, the pass
-side keeps three vectors of one bit per scope (4,161 bits at the default sizes):
+one. Beside the pipeline account bits, the pass side keeps three vectors of one bit per scope
+(4,161 bits at the default sizes):
 
 .. list-table::
    :header-rows: 1

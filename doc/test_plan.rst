@@ -310,6 +310,9 @@ holes above.
    * - Request queue release (w + 36 and drained, oldest first, one per cycle), one pending-pass bit per scope, the walker's choice in rank order from releases up to s - 2, a second pass only for a request released after the first was taken, with kill writes 2 to 10 cycles apart over global, session and account scopes, with and without MASS_CANCEL
      - Kill and mass cancel; kill request rules
      - ``gate_cancel_kill_stream``
+   * - A release from the cycle before the choice to the take, of a lower account in the chosen group, of a lower group, of a session or of the chosen account, never changes an account pass's choice; a release of the chosen scope up to the take cycle is served by that pass and one in the cycle after causes a second pass, for account and session passes
+     - Kill and mass cancel; kill request rules
+     - ``kill_1``, ``kill_2``, ``kill_default``
    * - The walker counts a kill only once the write that set it is released, so no cancel is built for an order before it has left the egress and none leaves ahead of it (review case T3)
      - Kill and mass cancel; walker-view rule
      - ``gate_cancel_release_race``

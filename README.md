@@ -83,7 +83,7 @@ Built and tested:
 | `rtl/` | RTL, file list `ptg_gate.f`, bound checkers in `chk/` (list `ptg_chk.f`), interfaces in `if/`, lint waivers in `lint/` |
 | `dv/` | reference model, top-level testbench, unit testbenches, test list, test inputs in `tests/cases/`, cover modules and coverage exclusions in `cover/`, formal harnesses in `formal/`, mutant table in `mutants/` |
 | `doc/` | interface specification (`interface.rst`), state-core design (`state_core.rst`), design review, test plan (`test_plan.rst`) and formal proofs (`formal.rst`) |
-| `syn/` | ASAP7 synthesis and layout configuration, timing script, elaboration script |
+| `syn/` | ASAP7 synthesis and layout configuration, configuration for one unit alone, timing script, elaboration script |
 | `sw/` | C register header |
 | `scripts/` | test runner, coverage report, formal proof runner, mutation flow, per-unit area table, hash table generator, register header check |
 
@@ -116,7 +116,9 @@ coverage report is not yet a step of `make ci` (see Known issues).
 `make book-full` runs the BOOK_FULL measurement alone. `make synth` and `make pnr` run the ASAP7
 flow, `make sta` times the netlist of `make synth` at the slow corner with ideal clocks, and `make
 synth-units` synthesizes the design with its hierarchy kept and prints cells, flops and macros per
-top-level unit. None of these is part of CI.
+top-level unit. `make synth-unit UNIT=ptg_kill` synthesizes one unit alone at default sizes, its
+interface ports turned into plain ports, and prints its cells and flops, and `make sta-unit
+UNIT=ptg_kill` times that netlist as `make sta` does. None of these is part of CI.
 
 ## Measured results
 
