@@ -216,8 +216,9 @@ not finished when these figures were written.
   full-size timing run (`make synth`, `make sta`) has not been repeated since the kill request
   queue (about 4,000 more flops in the kill unit, and a compare of the visited order's scopes with
   all 32 queue entries), the walker prefetch and the unit splits. The slow mapping of the new kill
-  unit in `make synth-units` suggests that its timing needs checking first. Layout (`make pnr`) and
-  the netlist test have not been run.
+  unit in `make synth-units` suggests that its timing needs checking first. The kill unit alone
+  (`make synth-unit UNIT=ptg_kill`, `make sta-unit UNIT=ptg_kill`) has not yet been measured
+  either. Layout (`make pnr`) and the netlist test have not been run.
 - The template and session read selects that the extractors drive into the table access are single
   wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack, but
   placement may change that.
