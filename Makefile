@@ -34,21 +34,30 @@ sources = $(filter %.sv %.svh %.v,$(file < $(1)))
 
 all: ci
 
-# Every step runs even when an earlier one fails, and the test summary is the last line. The
-# coverage report is not a step yet, because cover points of the test plan are still unreached.
+# The phases run side by side on one jobserver of JOBS jobs, so that the jobs one phase leaves
+# idle go to the others, and each runs even when another fails. The test summary is the last
+# line. The coverage report is not a phase yet, because cover points of the test plan are still
+# unreached.
+CI_PHASES := test static mutants
+CI_FLAGS_static := -k --output-sync=target
 PHASE = /usr/bin/time -f "ci: $(1) took %e s wall, %U s user, %S s system" -o $(BUILD_DIR)/ci/$(1).time
 
 ci:
 	$(call require,/usr/bin/time)
-	@mkdir -p $(BUILD_DIR)/ci; rm -f $(BUILD_DIR)/ci/*.time $(BUILD_DIR)/sim/summary.txt; failed=""; \
-	$(call PHASE,static) $(MAKE) -k -j$(JOBS) --output-sync=target static || failed="$$failed static"; \
-	$(call PHASE,mutants) $(MAKE) mutants || failed="$$failed mutants"; \
-	$(call PHASE,test) $(MAKE) test || failed="$$failed test"; \
-	cat $(BUILD_DIR)/ci/*.time; \
-	test -z "$$failed" || echo "ci: failed:$$failed"; \
+	@rm -rf $(BUILD_DIR)/ci; mkdir -p $(BUILD_DIR)/ci; \
+	rm -f $(BUILD_DIR)/sim/summary.txt $(BUILD_DIR)/sim/longest.txt
+	@$(call PHASE,all) $(MAKE) -k -j$(JOBS) $(addprefix ci-,$(CI_PHASES)); \
+	cat $(addprefix $(BUILD_DIR)/ci/,$(addsuffix .time,$(CI_PHASES) all)); \
+	cat $(BUILD_DIR)/sim/longest.txt 2>/dev/null; \
+	failed="$$(cd $(BUILD_DIR)/ci && ls *.failed 2>/dev/null | sed 's/\.failed$$//' | xargs)"; \
+	test -z "$$failed" || echo "ci: failed: $$failed"; \
 	test -f $(BUILD_DIR)/sim/summary.txt || { echo "error: the tests wrote no summary" >&2; exit 1; }; \
 	tail -n 1 $(BUILD_DIR)/sim/summary.txt; \
 	test -z "$$failed"
+
+.PHONY: $(addprefix ci-,$(CI_PHASES))
+$(addprefix ci-,$(CI_PHASES)): ci-%:
+	+@$(call PHASE,$*) $(MAKE) $(CI_FLAGS_$*) $* || touch $(BUILD_DIR)/ci/$*.failed
 
 # checks without simulation, run side by side
 static: lint elab formal
@@ -95,13 +104,18 @@ $(addprefix elab-,$(BUILDS)): elab-%: rtl-list
 	  ELAB_OUT=$(BUILD_DIR)/elab/$* \
 	  yosys -q -l $(BUILD_DIR)/elab/$*/yosys.log -c syn/elab.tcl
 
-# simulation
+# simulation, with the C++ objects of every Verilator build in one ccache folder, which the
+# mutants share
+CACHE_DIR = $(BUILD_DIR)/ccache
+RUN_TESTS = python3 scripts/run_tests.py --build-dir $(BUILD_DIR)/sim --cache-dir $(CACHE_DIR) \
+	--jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
 test:
 	$(call require,python3)
 	$(call require,verilator)
+	$(call require,ccache)
 	python3 scripts/check_regs.py
-	python3 scripts/run_tests.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS) \
-	  --timeout $(TEST_TIMEOUT)
+	+$(RUN_TESTS)
 
 # line, branch and cover-point coverage of the last make test
 coverage:
@@ -117,15 +131,15 @@ test-one:
 	@test -n "$(T)" || { echo "usage: make test-one T=<test name>" >&2; exit 1; }
 	$(call require,python3)
 	$(call require,verilator)
-	python3 scripts/run_tests.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS) \
-	  --timeout $(TEST_TIMEOUT) --only $(T)
+	$(call require,ccache)
+	+$(RUN_TESTS) --only $(T)
 
 .PHONY: book-full
 book-full:
 	$(call require,python3)
 	$(call require,verilator)
-	python3 scripts/run_tests.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS) \
-	  --timeout $(TEST_TIMEOUT) --only gate_book_full
+	$(call require,ccache)
+	+$(RUN_TESTS) --only gate_book_full
 
 # planted faults, each applied to a copy
 MUTANT_TIMEOUT ?= 1800
@@ -133,9 +147,10 @@ MUTANT_TIMEOUT ?= 1800
 mutants:
 	$(call require,python3)
 	$(call require,verilator)
+	$(call require,ccache)
 	$(call require,shuf)
-	python3 scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) \
-	  --timeout $(MUTANT_TIMEOUT)
+	+python3 scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --cache-dir $(CACHE_DIR) \
+	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
 
 # SymbiYosys proofs, one per unit or sby task, named unit or unit.task, the longest first
 FORMAL_DIR = $(BUILD_DIR)/formal

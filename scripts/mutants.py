@@ -12,6 +12,8 @@ import sys
 import tempfile
 from concurrent.futures import ThreadPoolExecutor
 
+import run_tests as runner
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 COLUMNS = ("id", "file", "line", "class", "operator", "old", "new", "test", "status", "reason")
@@ -368,11 +370,21 @@ def draw(args):
             next_id += 1
 
 
-def execute(command, cwd, timeout, env=None):
-    """Run a command in its own process group, so that a time-out ends all of it."""
+def execute(command, cwd, timeout, tokens):
+    """Run a command in its own process group, so that a time-out ends all of it. The command
+    joins the jobserver, holding one token that is taken for it here."""
+    env = dict(os.environ, MAKEFLAGS=tokens.makeflags)
+    token = tokens.take()
+    try:
+        return communicate(command, cwd, timeout, env, tokens.fds)
+    finally:
+        tokens.give(token)
+
+
+def communicate(command, cwd, timeout, env, fds):
     process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, errors="replace",
-                               start_new_session=True)
+                               pass_fds=fds, start_new_session=True)
     try:
         output, _ = process.communicate(timeout=timeout)
         return process.returncode, output
@@ -392,18 +404,18 @@ def listed_tests(work):
     return names
 
 
-def run_tests(work, tests, timeout, jobs, builds):
+def run_tests(work, tests, timeout, tokens, cache, builds):
     """Run the named tests in a copy and return a result per test and the log."""
     results, log = {}, []
     listed = listed_tests(work)
     regression = [test for test in tests if test in listed]
     if regression:
         command = [sys.executable, os.path.join(work, "scripts", "run_tests.py"),
-                   "--build-dir", os.path.join(builds, "sim"), "--jobs", str(jobs),
-                   "--timeout", str(timeout), "--no-coverage"]
+                   "--build-dir", os.path.join(builds, "sim"), "--jobs", "1",
+                   "--timeout", str(timeout), "--cache-dir", cache]
         for test in regression:
             command += ["--only", test]
-        status, output = execute(command, work, timeout)
+        status, output = execute(command, work, timeout, tokens)
         log.append(output)
         for test in regression:
             if status is None:
@@ -434,7 +446,7 @@ def copy_sources(work):
                         ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
 
 
-def run_mutant(row, build, timeout, jobs, baseline):
+def run_mutant(row, build, timeout, tokens, cache, baseline):
     work = os.path.join(build, row["id"])
     copy_sources(work)
     tests = row["test"].split(",")
@@ -459,7 +471,7 @@ def run_mutant(row, build, timeout, jobs, baseline):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
 
-    results, log = run_tests(work, tests, timeout, jobs, os.path.join(work, "build"))
+    results, log = run_tests(work, tests, timeout, tokens, cache, os.path.join(work, "build"))
     with open(os.path.join(work, "mutant.log"), "w") as handle:
         handle.write(log)
     failing = [test for test in tests if results[test] == "fail"]
@@ -470,6 +482,21 @@ def run_mutant(row, build, timeout, jobs, baseline):
         if hit:
             return outcome, ", ".join(hit)
     return "survived", ", ".join(tests)
+
+
+def test_weights():
+    """CPU seconds of a test's build and run from the table of times, for a longest-first
+    order."""
+    builds = runner.read_builds(os.path.join(ROOT, "dv", "tests", "builds.txt"))
+    tests = runner.read_tests(os.path.join(ROOT, "dv", "tests", "list.txt"), builds)
+    path = os.path.join(ROOT, "dv", "tests", "times.txt")
+    times = runner.read_times(path) if os.path.isfile(path) else {}
+
+    def weight(test):
+        if test not in tests:
+            return 0.0
+        return times.get(f"build {tests[test]['build']}", 0.0) + times.get(f"run {test}", 0.0)
+    return weight
 
 
 def run(args):
@@ -489,25 +516,34 @@ def run(args):
     build = os.path.abspath(args.build_dir)
     os.makedirs(build, exist_ok=True)
     jobs = max(1, args.jobs)
+    cache = os.path.abspath(args.cache_dir or os.path.join(build, "ccache"))
+    runner.compiler_cache(cache)
+    tokens = runner.Tokens(jobs)
+    weight = test_weights()
 
-    # unmutated baseline, one copy with a build directory per test
-    tests = sorted({test for row in selected for test in row["test"].split(",")})
+    # unmutated baseline, one copy with a build directory per test, the longest first
+    tests = sorted({test for row in selected for test in row["test"].split(",")},
+                   key=lambda test: (-weight(test), test))
     baseline = {}
     if tests:
         work = os.path.join(build, "baseline")
         copy_sources(work)
         with ThreadPoolExecutor(min(jobs, len(tests))) as pool:
-            futures = {test: pool.submit(run_tests, work, [test], args.timeout, 1,
+            futures = {test: pool.submit(run_tests, work, [test], args.timeout, tokens, cache,
                                          os.path.join(work, "build", test))
                        for test in tests}
-        for test, future in futures.items():
-            baseline[test] = future.result()[0][test]
+        for test in sorted(tests):
+            baseline[test] = futures[test].result()[0][test]
             print(f"baseline {test}: {baseline[test]}", flush=True)
 
+    # The baseline builds come first, so that every mutant finds the objects of its unmutated
+    # testbench in the cache and compiles only the files that the fault changed. They are built
+    # as the test builds are, with coverage, so that these two share their objects as well.
+    order = sorted(selected, key=lambda row: -sum(map(weight, row["test"].split(","))))
     with ThreadPoolExecutor(jobs) as pool:
-        futures = [(row, pool.submit(run_mutant, row, build, args.timeout, 1, baseline))
-                   for row in selected]
-        outcomes = [(row, *future.result()) for row, future in futures]
+        futures = {row["id"]: pool.submit(run_mutant, row, build, args.timeout, tokens, cache,
+                                          baseline) for row in order}
+        outcomes = [(row, *futures[row["id"]].result()) for row in selected]
 
     print(f"{'id':6} {'status':10} {'file:line':28} {'operator':20} {'result':16} detail")
     with open(os.path.join(build, "results.tsv"), "w") as handle:
@@ -558,6 +594,8 @@ def main():
     running.add_argument("--timeout", type=float, default=1800, help="wall clock per mutant, s")
     running.add_argument("--build-dir", default=os.path.join(
         os.environ.get("BUILD_DIR", os.path.join(ROOT, "build")), "mutants"))
+    running.add_argument("--cache-dir", help="ccache folder, shared with the test builds "
+                         "(default: ccache in the build folder)")
 
     args = parser.parse_args()
     args.table = os.path.abspath(args.table)

@@ -7,6 +7,7 @@ import os
 import re
 import select
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
@@ -20,6 +21,7 @@ VERILATOR_FLAGS = [
     # Light C++ optimization: the builds take most of the run time, and -O1 on the evaluation
     # code keeps the tests about as fast as the default -Os.
     "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0",
+    "-MAKEFLAGS", "OBJCACHE=ccache",
     "rtl/lint/verilator.vlt",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/cover/coverage.vlt"]
@@ -91,33 +93,76 @@ def read_tests(path, builds):
 
 class Tokens:
     """A GNU make jobserver: every build or run holds one token, and a build's make takes spare
-    tokens for parallel compiles, so builds and runs together never use more than the jobs."""
+    tokens for parallel compiles, so builds and runs together never use more than the jobs.
+
+    Started from a make that has a jobserver, the runner joins it instead, so that the phases of
+    make ci share their jobs. The slot that make holds for the runner then becomes a token of
+    its own, which the workers take before any token of the shared pool.
+    """
 
     def __init__(self, count):
-        self.read, self.write = os.pipe()
-        os.write(self.write, b"+" * count)
-        self.makeflags = f"-j{count} --jobserver-auth={self.read},{self.write}"
+        auth = inherited_jobserver()
+        self.writers = {}
+        if auth is None:
+            self.read, self.write = os.pipe()
+            os.write(self.write, b"+" * count)
+            auth = f"{self.read},{self.write}"
+        else:
+            own_read, own_write = os.pipe()
+            os.set_blocking(own_read, False)
+            os.write(own_write, b"+")
+            self.writers[own_read] = own_write
+            if auth.startswith("fifo:"):
+                self.read = self.write = os.open(auth[5:], os.O_RDWR | os.O_NONBLOCK)
+            else:
+                self.read, self.write = (int(fd) for fd in auth.split(","))
+        self.writers[self.read] = self.write
+        self.fds = () if auth.startswith("fifo:") else (self.read, self.write)
+        self.makeflags = f"-j{count} --jobserver-auth={auth}"
 
     def take(self):
         # make sets the shared pipe non-blocking, so wait for a token with select
         while True:
-            select.select([self.read], [], [])
-            try:
-                return os.read(self.read, 1)
-            except BlockingIOError:
-                continue
+            ready, _, _ = select.select(list(self.writers), [], [])
+            for source in self.writers:
+                if source not in ready:
+                    continue
+                try:
+                    token = os.read(source, 1)
+                except BlockingIOError:
+                    continue
+                if token:
+                    return source, token
 
     def give(self, token):
-        os.write(self.write, token)
+        source, byte = token
+        os.write(self.writers[source], byte)
 
 
-def execute(command, cwd, stdout, stderr, timeout=None, tokens=None):
+def inherited_jobserver():
+    """The jobserver of a make above this process, None when there is none or it is closed."""
+    found = re.findall(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
+    if not found:
+        return None
+    auth = found[-1]
+    if auth.startswith("fifo:"):
+        return auth if os.path.exists(auth[5:]) else None
+    try:
+        read, write = (int(fd) for fd in auth.split(","))
+        os.fstat(read)
+        os.fstat(write)
+    except (ValueError, OSError):
+        return None
+    return auth
+
+
+def execute(command, cwd, stdout, stderr, timeout=None, tokens=None, env=None):
     """Run a command and return its exit status (None on time-out), wall and CPU seconds."""
     start = time.monotonic()
-    env, fds = None, ()
+    fds = ()
     if tokens:
-        env = dict(os.environ, MAKEFLAGS=tokens.makeflags)
-        fds = (tokens.read, tokens.write)
+        env = dict(env or os.environ, MAKEFLAGS=tokens.makeflags)
+        fds = tokens.fds
     process = subprocess.Popen(command, cwd=cwd, stdout=stdout, stderr=stderr, env=env,
                                pass_fds=fds, start_new_session=True)
     expired = []
@@ -138,7 +183,18 @@ def execute(command, cwd, stdout, stderr, timeout=None, tokens=None):
     return None if timed_out else process.returncode, time.monotonic() - start, cpu
 
 
-def build(name, spec, build_dir, tokens, coverage):
+def compiler_cache(cache_dir):
+    """Environment for ccache, whose folder lies in the build folder so that a clean build starts
+    empty. Paths below the folder that holds the cache are hashed relative to the compile
+    folder, so copies of the sources under it share their objects."""
+    if shutil.which("ccache") is None:
+        sys.exit("error: ccache not found on PATH")
+    os.makedirs(cache_dir, exist_ok=True)
+    return dict(os.environ, CCACHE_DIR=cache_dir, CCACHE_BASEDIR=os.path.dirname(cache_dir),
+                CCACHE_NOHASHDIR="1")
+
+
+def build(name, spec, build_dir, tokens, coverage, cache):
     out = os.path.join(build_dir, name)
     os.makedirs(out, exist_ok=True)
     flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
@@ -147,7 +203,8 @@ def build(name, spec, build_dir, tokens, coverage):
     with open(os.path.join(out, "build.log"), "w") as log:
         log.write(shlex.join(command) + "\n")
         log.flush()
-        status, wall, cpu = execute(command, ROOT, log, subprocess.STDOUT, tokens=tokens)
+        status, wall, cpu = execute(command, ROOT, log, subprocess.STDOUT, tokens=tokens,
+                                    env=cache)
     return status == 0, wall, cpu
 
 
@@ -188,9 +245,10 @@ def run(name, test, build_dir, timeout):
 class Scheduler:
     """Hands out builds and runs, the longest path first, to a fixed number of workers.
 
-    A build weighs its own time plus its longest run, and a run its own time, both taken from the
-    last regression in the build folder. Without them the source size of a build stands in for
-    its time and for the time of each of its runs, since the large testbenches also run longest.
+    A build weighs its own CPU time plus that of its longest run, and a run its own CPU time,
+    taken from the last regression in the build folder or else from the table of times in the
+    repository. Without either the source size of a build stands in for its time and for the time
+    of each of its runs, since the large testbenches also run longest.
     """
 
     def __init__(self, builds, tests, history):
@@ -231,6 +289,36 @@ class Scheduler:
             self.lock.notify_all()
 
 
+def read_times(path):
+    times = {}
+    for number, fields in read_table(path, 3):
+        try:
+            times[f"{fields[0]} {fields[1]}"] = float(fields[2])
+        except ValueError:
+            sys.exit(f"{path}:{number}: CPU seconds expected, not {fields[2]!r}")
+    return times
+
+
+def write_times(path, history, builds, tests):
+    names = [("build", name) for name in builds] + [("run", name) for name in tests]
+    missing = [f"{kind} {name}" for kind, name in names if f"{kind} {name}" not in history]
+    if missing:
+        sys.exit(f"no times in the build folder for {', '.join(missing)}")
+    with open(path, "w") as handle:
+        handle.write("# CPU seconds of every build and run of make test, the weights of the "
+                     "test runner's\n# schedule in a build folder without times of its own. "
+                     "Written by scripts/run_tests.py\n# --save-times from the last make "
+                     "test in a build folder.\n")
+        for kind, name in names:
+            handle.write(f"{kind:6} {name:34} {history[f'{kind} {name}']:7.0f}\n")
+
+
+def longest(times, kind, count=5):
+    ranked = sorted(((cpu, key.split(" ", 1)[1]) for key, (_, cpu) in times.items()
+                     if key.startswith(kind + " ")), reverse=True)[:count]
+    return f"longest {kind}s (CPU s): " + ", ".join(f"{name} {cpu:.0f}" for cpu, name in ranked)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "sim"))
@@ -238,6 +326,11 @@ def main():
     parser.add_argument("--timeout", type=float, default=600)
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "list.txt"))
     parser.add_argument("--builds", default=os.path.join(ROOT, "dv", "tests", "builds.txt"))
+    parser.add_argument("--times", default=os.path.join(ROOT, "dv", "tests", "times.txt"),
+                        help="CPU seconds of each build and run, for the schedule")
+    parser.add_argument("--save-times", action="store_true",
+                        help="write the times of the last run in the build folder to --times")
+    parser.add_argument("--cache-dir", help="ccache folder (default: ccache in the build folder)")
     parser.add_argument("--only", action="append", default=[], metavar="TEST")
     parser.add_argument("--no-coverage", dest="coverage", action="store_false",
                         help="build without coverage instrumentation")
@@ -260,7 +353,12 @@ def main():
     if os.path.isfile(times_path):
         with open(times_path) as handle:
             history = json.load(handle)
-    scheduler = Scheduler(builds, selected, history)
+    if args.save_times:
+        write_times(args.times, history, builds, tests)
+        return
+    weights = read_times(args.times) if os.path.isfile(args.times) else {}
+    scheduler = Scheduler(builds, selected, {**weights, **history})
+    cache = compiler_cache(os.path.abspath(args.cache_dir or os.path.join(build_dir, "ccache")))
     tokens = Tokens(jobs)
     results, times, output = {}, {}, threading.Lock()
     started = time.monotonic()
@@ -287,7 +385,7 @@ def main():
 
     def perform(kind, name):
         if kind == "build":
-            built, wall, cpu = build(name, builds[name], build_dir, tokens, args.coverage)
+            built, wall, cpu = build(name, builds[name], build_dir, tokens, args.coverage, cache)
             times[f"build {name}"] = (wall, cpu)
             state = "built" if built else "BUILD FAILED"
             report(f"{state:12} {name} ({wall:.0f} s, {cpu:.0f} s CPU)")
@@ -317,9 +415,9 @@ def main():
         thread.join()
     elapsed = time.monotonic() - started
 
-    # a build that found nothing to compile keeps the time of its last full build
-    for key, (wall, _) in times.items():
-        history[key] = max(wall, history.get(key, 0.0)) if key.startswith("build ") else wall
+    # a build that found its objects in the cache keeps the time of its last full build
+    for key, (_, cpu) in times.items():
+        history[key] = max(cpu, history.get(key, 0.0)) if key.startswith("build ") else cpu
     with open(times_path, "w") as handle:
         json.dump(history, handle, indent=1, sort_keys=True)
     # results of earlier runs stay for the tests not run now
@@ -341,6 +439,10 @@ def main():
     run_cpu = sum(cpu for key, (_, cpu) in times.items() if key.startswith("run "))
     print(f"time: {elapsed:.0f} s wall on {jobs} jobs, CPU {build_cpu:.0f} s in builds and "
           f"{run_cpu:.0f} s in runs")
+    with open(os.path.join(build_dir, "longest.txt"), "w") as handle:
+        for kind in ("build", "run"):
+            handle.write(longest(times, kind) + "\n")
+            print(longest(times, kind))
     required = [name for name, test in selected.items() if test["status"] == "must-pass"]
     known = [name for name, test in selected.items() if test["status"] == "known-issue"]
     failed = [name for name in required if results[name] is not None]
