@@ -300,17 +300,19 @@ def read_times(path):
 
 
 def write_times(path, history, builds, tests):
-    names = [("build", name) for name in builds] + [("run", name) for name in tests]
-    missing = [f"{kind} {name}" for kind, name in names if f"{kind} {name}" not in history]
+    names = [f"build {name}" for name in builds] + [f"run {name}" for name in tests]
+    missing = [name for name in names if name not in history]
     if missing:
-        sys.exit(f"no times in the build folder for {', '.join(missing)}")
+        print(f"no times in the build folder for {', '.join(missing)}")
     with open(path, "w") as handle:
-        handle.write("# CPU seconds of every build and run of make test, the weights of the "
+        handle.write("# CPU seconds of the builds and runs of make test, the weights of the "
                      "test runner's\n# schedule in a build folder without times of its own. "
                      "Written by scripts/run_tests.py\n# --save-times from the last make "
                      "test in a build folder.\n")
-        for kind, name in names:
-            handle.write(f"{kind:6} {name:34} {history[f'{kind} {name}']:7.0f}\n")
+        for name in names:
+            if name in history:
+                kind, test = name.split(" ", 1)
+                handle.write(f"{kind:6} {test:34} {history[name]:7.0f}\n")
 
 
 def longest(times, kind, count=5):
