@@ -453,3 +453,58 @@ cases, in the same form.
      - None yet. The scan would need a record of live slots per scope that does not depend on the
        lists.
      - ``cancel_gen_scan_scope`` (known issue).
+
+Faults found in the verification flow and in the size of the kill unit are listed below in the
+same form. They change no rule of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 33 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F1
+     - ``.ci/run`` on a clean clone pinned to two cores takes 2 hours 43 minutes (19,300 CPU
+       seconds), past the 120 minutes that a CI run may take. The mutation run rebuilds a whole
+       testbench for every row, and every build compiles the Verilator runtime again.
+     - high
+     - Every Verilator build compiles through ccache in the build folder, the mutation baseline is
+       built as the test builds are, so a mutant recompiles only the files its fault changes, and
+       the test, static, mutation and coverage phases share one jobserver.
+     - ``.ci/run`` pinned to two cores, figures in the README.
+   * - F2
+     - ``book_full_size`` runs past its 600 s time-out on two cores, most of it in a final host
+       read of all 196,608 entries of tables 9 and 12, and the book testbench compiles without
+       optimization because a task inlined at 40 call sites makes one 15 MB function.
+     - high
+     - The testbench does the work of a cycle in one process, so its builds compile with
+       optimization. The final check compares every entry in the RAM models and reads the written
+       entries and a random sample through the host port.
+     - ``book_1``, ``book_2``, ``book_full_size``.
+   * - F3
+     - The pass side of the kill unit holds a copy of the 4,161 pending-pass bits only to keep the
+       choice steady during the account search, and the walker's kill view compares the visited
+       order's scopes with all 32 queue entries in the cycle before its result.
+     - medium
+     - The selector registers the global, session and group flags and the chosen group's word,
+       and a pending bit is cleared only by a take, so the offered scope is still pending. The
+       queue compares are registered a cycle earlier and corrected for the head release and the
+       push of that cycle. The unit is split into the kill state and the pass requests.
+     - ``kill_1``, ``kill_2``, ``kill_default`` (releases and takes racing a search),
+       ``gate_cancel_kill_stream``, ``gate_cancel_release_race``, ``make synth-unit UNIT=ptg_kill``.
+   * - F4
+     - The coverage exclusions are keyed by line number, so an edit above an excluded line moves
+       the exclusion onto a real line without notice.
+     - medium
+     - Each exclusion is keyed by its file and the text of its line, and the report fails when an
+       exclusion matches no line or more than one.
+     - ``make coverage-report`` (a step of ``make ci``).
+   * - F5
+     - Mutant row m042 (the bank bit of the throttle's own account-table port) survives
+       ``throttle_1``, because no unit reads that bit.
+     - low
+     - None in the RTL. The row is proved equivalent.
+     - ``make mutants-equiv``.
