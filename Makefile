@@ -14,14 +14,12 @@ BUILDS := default minimal
 PARAMS_default :=
 PARAMS_minimal := MASS_CANCEL_EN=0 AUDIT_EN=0 RATIO_EN=0
 
-# Layout runs with reduced tables, given as ORFS top parameters (NAME VALUE NAME VALUE ...).
-PNR_PARAMS ?=
 FLOW_DIR ?= $(BUILD_DIR)/flow
 
 VERILATOR_LINT := verilator --lint-only -Wall --assert --top-module $(TOP) rtl/lint/verilator.vlt
 SLANG_LINT := slang -f rtl/lint/slang.f --top $(TOP)
 ORFS = cd $(FLOW_DIR) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-	make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+	make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(JOBS)
 
 require = @command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 sources = $(filter %.sv %.svh %.v,$(file < $(1)))
@@ -175,8 +173,15 @@ synth-units: flow-setup
 	$(ORFS) FLOW_VARIANT=units SYNTH_HIERARCHICAL=1 synth
 	python3 scripts/unit_area.py $(FLOW_DIR)/reports/asap7/$(TOP)/units/synth_stat.txt
 
+# layout of one unit, the units and their sizes are listed in syn/config.mk
+PNR_LAYOUT = asap7/$(TOP)/$(UNIT)
+
 pnr: flow-setup
-	$(ORFS) FLOW_VARIANT=reduced VERILOG_TOP_PARAMS="$(PNR_PARAMS)"
+	@test -n "$(UNIT)" || { echo "usage: make pnr UNIT=<unit from syn/config.mk>" >&2; exit 1; }
+	@start=$$(date +%s); $(ORFS) FLOW_VARIANT=$(UNIT) PTG_UNIT=$(UNIT) finish && \
+	  echo "pnr: $(UNIT) took $$(( $$(date +%s) - start )) s wall"
+	python3 scripts/pnr_report.py --reports $(FLOW_DIR)/reports/$(PNR_LAYOUT) \
+	  --logs $(FLOW_DIR)/logs/$(PNR_LAYOUT)
 
 # timing of the synthesized netlist at the slow corner, ideal clocks
 .PHONY: sta

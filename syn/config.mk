@@ -1,6 +1,28 @@
 export PLATFORM = asap7
-export DESIGN_NAME = ptg_gate
 export DESIGN_NICKNAME = ptg_gate
+
+# Layout runs one top-level unit, named by PTG_UNIT, with its interface ports kept as ports.
+# Each unit gives its top module and, where it differs, top parameters (NAME VALUE ...) and
+# core utilisation in percent.
+PTG_UNIT ?=
+
+unit_top_checks = ptg_checks
+unit_top_hold_line = ptg_hold_line
+unit_top_verdict = ptg_verdict
+unit_top_lookup = ptg_lookup
+unit_top_exposure = ptg_exposure
+unit_top_cancel_gen = ptg_cancel_gen
+
+ifeq ($(PTG_UNIT),)
+export DESIGN_NAME = ptg_gate
+else ifeq ($(unit_top_$(PTG_UNIT)),)
+$(error unknown layout unit '$(PTG_UNIT)')
+else
+export DESIGN_NAME = $(unit_top_$(PTG_UNIT))
+export VERILOG_TOP_PARAMS = $(unit_params_$(PTG_UNIT))
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+export POST_FINAL_REPORT_TCL = $(PTG_ROOT)/syn/layout_report.tcl
+endif
 
 PTG_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
@@ -31,6 +53,6 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PTG_MACROS),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan and placement
-export CORE_UTILIZATION ?= 30
+export CORE_UTILIZATION ?= $(or $(unit_utilization_$(PTG_UNIT)),30)
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2

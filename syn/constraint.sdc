@@ -1,5 +1,3 @@
-current_design ptg_gate
-
 # 390.625 MHz, in ps
 # The flow reads the synthesis delay target from a line of exactly this form (set clk_period).
 set clk_period 2560
