@@ -113,10 +113,12 @@ points of the test plan. It fails under 90% of lines or of branches for the bloc
 point is never hit. `make coverage-report` reports on the data of the last `make test`. The
 coverage report is not yet a step of `make ci` (see Known issues).
 
-`make book-full` runs the BOOK_FULL measurement alone. `make synth` and `make pnr` run the ASAP7
-flow, `make sta` times the netlist of `make synth` at the slow corner with ideal clocks, and `make
-synth-units` synthesizes the design with its hierarchy kept and prints cells, flops and macros per
-top-level unit. None of these is part of CI.
+`make book-full` runs the BOOK_FULL measurement alone. `make synth` runs the ASAP7 flow through
+synthesis of the whole block, `make sta` times its netlist at the slow corner with ideal clocks,
+and `make synth-units` synthesizes the design with its hierarchy kept and prints cells, flops and
+macros per top-level unit. `make pnr UNIT=<unit>` lays out one unit (see Layout per unit). None of
+these is part of CI. The flow refuses to run inside the repository, so `FLOW_DIR` or `BUILD_DIR`
+must name a folder elsewhere.
 
 ## Measured results
 
@@ -189,6 +191,39 @@ not finished when these figures were written.
 | `u_verdict` | 2,356 | 692 | 0 |
 | whole block | 1,153,687 | 152,492 | 1,008 |
 
+### Layout per unit
+
+The block is too large for one layout run, so `make pnr UNIT=<unit>` lays out one top-level unit
+alone with the stock OpenROAD flow on ASAP7. Every unit is laid out from the one `syn/config.mk`
+and the one `syn/constraint.sdc`. The top of `syn/config.mk` lists the units with their top module,
+any top parameters and, where it differs from 30%, the core utilization. The unit's interface
+ports stay ports of the layout (slang `--allow-toplevel-iface-ports`) and get the block's port
+budgets: inputs arrive 60 ps to 640 ps after the clock edge, and outputs are held 0 ps and must
+arrive 640 ps before the next edge, at a 2,560 ps clock. The SDC has no timing exception. A unit
+past about 40,000 cells alone is laid out at reduced table sizes.
+
+At the end of the run `scripts/pnr_report.py` reads the final reports: worst setup and hold slack
+at the slow (WC) and fast (BC) corners after extraction, unrouted nets and the detailed router's
+violation count. It fails on a missing report, a figure it cannot parse, negative slack, an
+unrouted net or a router violation.
+
+| Unit | Sizes | Cells | Macros | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted nets | Router DRC | Wall time | Result |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `checks` | default | 29,827 | 0 | 30% target | | | | | | | | detailed routing not finished, see below |
+
+Cells are counted after synthesis of the unit alone, and utilization is that of the final layout
+(cells, hold buffers and macros over the core area). Wall times are taken with 3 flow threads on a
+shared 8-core machine. Every row is measured by `make pnr UNIT=<unit> JOBS=3`.
+
+The first run of the checks unit had not finished detailed routing after two hours (synthesis,
+placement, clock tree and global routing took about 80 minutes, of which pin access took 25). After
+global routing its worst setup slack at WC was -3.7 ps, with 0 hold violations, on the negation of
+the account's maximum notional: from the input `config_in.account` (640 ps input delay) through 28
+OR-dominated gates and 16 buffers to `config_max_notional_negated[62]`. Fifteen of those buffers
+are hold buffers, added because of the 60 ps minimum input delay (see Known issues), and they cost
+492 ps. The hold line, verdict, lookup, exposure and walker (`cancel_gen`) units are listed in
+`syn/config.mk` but have not been laid out, and the other units are not listed yet.
+
 ## Known issues
 
 - After a list parity error, a session or account pass scans every order-store slot at one slot per
@@ -210,12 +245,17 @@ not finished when these figures were written.
 - During a pass the ingress slows to what the egress and the audit stream leave (about one
   48-byte message in 13 cycles at full load), and a cancel image of 57 bytes or more holds
   released messages back until the pass ends, as the specification states.
-- Timing is measured after synthesis only, without placement, wire delay or a clock tree, and the
-  full-size timing run (`make synth`, `make sta`) has not been repeated since the kill request
+- Timing of the whole block is measured after synthesis only, without placement, wire delay or a
+  clock tree, and the full-size timing run (`make synth`, `make sta`) has not been repeated since the kill request
   queue (about 4,000 more flops in the kill unit, and a compare of the visited order's scopes with
   all 32 queue entries), the walker prefetch and the unit splits. The slow mapping of the new kill
-  unit in `make synth-units` suggests that its timing needs checking first. Layout (`make pnr`) and
-  the netlist test have not been run.
+  unit in `make synth-units` suggests that its timing needs checking first. Only the units in the
+  layout table have been laid out (see Layout per unit), and the netlist test has not been run.
+- A unit laid out alone takes its inputs from ports with the block's 60 ps minimum input delay,
+  while the propagated clock reaches its flops about 290 ps after the clock port. The flow
+  therefore puts hold buffers on almost every input (4,490 in the checks unit), which the unit
+  would not need in the block, where these paths start at flops on the same clock tree. On the
+  worst setup path of the checks unit they add 492 ps.
 - The template and session read selects that the extractors drive into the table access are single
   wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack, but
   placement may change that.
