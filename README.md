@@ -81,46 +81,63 @@ Built and tested:
 | Folder | Content |
 | --- | --- |
 | `rtl/` | RTL, file list `ptg_gate.f`, bound checkers in `chk/` (list `ptg_chk.f`), interfaces in `if/`, lint waivers in `lint/` |
-| `dv/` | reference model, top-level testbench, unit testbenches, test list, test inputs in `tests/cases/`, cover modules and coverage exclusions in `cover/`, formal harnesses in `formal/`, mutant table in `mutants/` |
-| `doc/` | interface specification (`interface.rst`), state-core design (`state_core.rst`), design review, test plan (`test_plan.rst`) and formal proofs (`formal.rst`) |
+| `dv/` | reference model in `model/`, top-level testbench in `tb/`, unit testbenches in `unit/`, SRAM macro models in `models/`, test, build and time lists in `tests/`, test inputs in `tests/cases/`, cover modules and coverage exclusions in `cover/`, formal harnesses in `formal/`, mutant table and equivalence proofs in `mutants/` |
+| `doc/` | interface specification (`interface.rst`) with its generated hash rows (`hash_rows.inc`), state-core design (`state_core.rst`), design review (`design_review.rst`), test plan (`test_plan.rst`) and formal proofs (`formal.rst`) |
 | `syn/` | ASAP7 synthesis and layout configuration, configuration for one unit alone, timing script, elaboration script |
 | `sw/` | C register header |
 | `scripts/` | test runner, coverage report, formal proof runner, mutation flow, per-unit area table, hash table generator, register header check |
+| `.ci/` | CI entry script `run` |
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys, and the
-OpenROAD flow scripts for synthesis and layout. The test command is:
+The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with ABC and
+Yices, Python 3, ccache, and the OpenROAD flow scripts for synthesis and layout. The test command
+is:
 
 ```
 make ci
 ```
 
-It first runs `make lint` (Verilator `-Wall`, slang and Verible on the default build and the build
-with every optional feature left out), `make elab` (Yosys reads the whole design and fails on
-latches, combinational loops, undriven or multiply driven nets) and `make formal` (the SymbiYosys
-proofs of the hold line, FIFO, free list, sequencer and egress, one line per proof) side by side,
-then the mutation run (`make mutants`), then `make test` (unit and top-level tests). Every step
-runs even when an earlier one fails, the wall and CPU time of each step is printed, and the last
-line is the test summary `N passed, N failed`. `JOBS` sets the number of parallel jobs (all cores
-by default).
+It runs four phases side by side under one jobserver of `JOBS` jobs (all cores by default), so the
+jobs that one phase leaves idle go to the others:
 
-Every testbench is built with Verilator line, branch and user coverage, and one build serves both
-the tests and the coverage report. The test runner starts the builds and runs with the longest
-path first, taken from the times of the last run in the build folder. `make coverage` runs the
-tests and reports line and branch coverage per RTL unit and for the block, and checks the cover
-points of the test plan. It fails under 90% of lines or of branches for the block, or when a cover
-point is never hit. `make coverage-report` reports on the data of the last `make test`. The
-coverage report is not yet a step of `make ci` (see Known issues).
+| Phase | Content |
+| --- | --- |
+| static | `make lint` (Verilator `-Wall` and slang on the default build, the build with every optional feature left out and the synthesis view with the SRAM macro models, and Verible on every source), `make elab` (Yosys reads the whole design and fails on latches, combinational loops, undriven or multiply driven nets) and `make formal` (the SymbiYosys proofs of the hold line, FIFO, free list, sequencer and egress, one line per proof) |
+| test | `make test`: the check of `sw/ptg_regs.h` against the register map and reason codes, then the unit and top-level tests of `dv/tests/list.txt` |
+| mutants | `make mutants`: every must-kill and waived row of the mutant table, each applied to a copy and run against its test |
+| coverage | `make coverage-report` on the data of the test phase, after it |
 
-`make book-full` runs the BOOK_FULL measurement alone. `make synth` runs the ASAP7 flow through
+Every phase runs even when another fails, the wall and CPU time of each phase and the five longest
+builds and runs of the test phase are printed, and the last line is the test summary `N passed, N
+failed`. `BUILD_DIR` sets the folder for all build output (`build/` by default), and `make test-one
+T=<test>` builds and runs one test of the list. `.ci/run` installs the Debian packages it needs,
+checks that the EDA tools are on the path and runs `make ci`.
+
+Every Verilator build compiles through ccache, whose cache is placed in the build folder, so a
+clean run starts empty and writes nothing outside it. Every testbench is built with Verilator line,
+branch and user coverage, and one build serves the tests, the coverage report and the unmutated
+baseline of the mutation run, so a mutant recompiles only the C++ files that its fault changes.
+The test runner starts the builds and runs with the longest first. When the build folder holds no
+times of its own, the CPU seconds in `dv/tests/times.txt` serve as weights, and
+`scripts/run_tests.py --save-times` rewrites that table from the last `make test`.
+
+`make coverage` runs the tests and then `make coverage-report`, which reports line and branch
+coverage per RTL unit and for the block and checks the cover points of the test plan. It fails
+under 90% of lines or of branches for the block, when a cover point is never hit, or when an entry
+of `dv/cover/exclusions.txt` matches no line of its file or more than one. `make mutants-equiv`
+runs the equivalence proofs of the mutant rows marked equivalent (eqy, outside CI).
+
+`make book-full` runs the BOOK_FULL measurement alone. The flow targets need `FLOW_HOME` set to the
+`flow` folder of the OpenROAD flow scripts. `make synth` runs the ASAP7 flow through
 synthesis of the whole block, `make sta` times its netlist at the slow corner with ideal clocks,
 and `make synth-units` synthesizes the design with its hierarchy kept and prints cells, flops and
 macros per top-level unit. `make synth-unit UNIT=<unit>` synthesizes one unit of `syn/config.mk`
 alone, its interface ports turned into plain ports, and prints its cells and flops, `make sta-unit
 UNIT=<unit>` times that netlist as `make sta` does, and `make pnr UNIT=<unit>` lays the unit out
-(see Layout per unit). None of these is part of CI. The flow refuses to run inside the repository,
-so `FLOW_DIR` or `BUILD_DIR` must name a folder elsewhere.
+(see Layout per unit). None of these is part of CI. The flow writes under `FLOW_DIR`
+(`BUILD_DIR/flow` by default) and refuses to run inside the repository, so `FLOW_DIR` or
+`BUILD_DIR` must name a folder elsewhere.
 
 ## Measured results
 
@@ -135,7 +152,7 @@ so `FLOW_DIR` or `BUILD_DIR` must name a folder elsewhere.
 | Cancel interval of a global pass over 64 sessions of one live order each, and of an account pass over one order in each of the 64 sessions, default sizes | one cancel every 8 cycles | 8.000 cycles over 63 intervals in both, every cancel at exactly the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of the walker alone, the builder taking cancel k at the first + 8k and the order store free two cycles in six: 64 sessions of one order, one order in each session under one account, session, account and global passes over a full book of 4,096 orders, a global pass that meets a bad session head and goes on as a scan, and a global scan after a list parity error | one cancel every 8 cycles | 8.00 cycles mean and 8 longest in every shape, no cancel later than the first + 8k | `make test` (`cancel_gen_shapes`) |
-| Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +439.9 ps, 0 of 197,078 endpoints failing, 0 slew or capacitance violations (1,037,205 cells, 1,008 macros), on the RTL before the kill request queue, the walker prefetch and the unit splits | `make synth`, `make sta` |
+| Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +445.1 ps, 0 of 204,937 endpoints failing, on the RTL before the kill unit was split and its pass choice changed. The worst path is the 64-bit negation of the account's maximum notional in the checks unit | `make synth`, `make sta` |
 | Line coverage of the RTL units, whole block | 90% | 99.9%, 906 of 907 points (13 line and branch points left out with reasons), over 141 passing tests: a full `make test` without the four newest tests, merged with a run of those four and of `gate_state_tables` | `make coverage-report` (`scripts/coverage.py --also` for the second folder) |
 | Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,333 of 1,334 points, same runs | `make coverage-report` (same runs) |
 | Cover points of the test plan hit | all | 84 of 84, same runs | `make coverage-report` (same runs) |
@@ -261,11 +278,7 @@ are hold buffers, added because of the 60 ps minimum input delay (see Known issu
 - The template and session read selects that the extractors drive into the table access are single
   wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack, but
   placement may change that.
-- `make ci` took 38 minutes on this 8-core machine in a clean clone (static checks 75 s, mutants
-  1,110 s, tests 1,117 s, with a synthesis run beside it), 14,580 CPU seconds in all. On 2 cores
-  that is at least 121 minutes, past the 120 minutes CI allows, so a 2-core machine cannot run it
-  yet. It was not run on 2 cores. The mutation run and the test builds take most of the time, and
-  the unit testbenches have not yet been folded into top-level tests.
+@@CI_KNOWN@@
 - State read-back is compared with the model in full at reduced table sizes. At default sizes it
   covers the throttle tables, a sample of the book in the mass-cancel tests, the written entries
   and 256 random others per table in `gate_state_random_default`, and the pair and its account in
@@ -282,17 +295,28 @@ are hold buffers, added because of the 60 ps minimum input delay (see Known issu
 - Under the race rule the gate may apply a report or count it as unknown. `gate_race_unknown`
   accepts either outcome and checks the counters and the state read back against the outcome the
   gate chose.
-- `book_full_size`, the book unit test at default sizes, takes about 500 s of CPU time, most of it
-  in its final read of all 196,608 entries of tables 9 and 12, close to the 600 s test time-out of
-  `make test`. The book testbench builds without C++ optimization, because one of its trigger
-  functions is a single 15 MB unit that gcc took more than half an hour to optimize.
-- Mutant row m042 (the bank bit that the throttle drives to its account table, which has no banks)
-  survives `throttle_1` and stays pending, because no unit reads that bit. No equivalence proof has
-  been run for it. Two book rows stay waived with their reasons in the mutant table, also without
-  an equivalence proof.
+- At default sizes `book_full_size` compares all 196,608 entries of tables 9 and 12 with its model
+  directly in the RAM models of the testbench, after the init sweep and at the end. Through the
+  host port it reads every entry the run wrote and 2,000 random entries of each table at those two
+  points, because a host read of every entry would take most of the run. `book_1` and `book_2`
+  read every entry through the host port at reduced sizes.
+- Mutant row m021 (the last report-queue position loaded out of range after a pop) stays waived
+  with its reason in the mutant table. Its eqy proof (`scripts/mutants.py equiv --ids m021`)
+  compares the queue head only while a report is queued and keeps pushes and pops to the bound
+  checker's rules, and abc pdr proved 2 of the 15 parts of the head and did not finish the others.
+  Rows m025 and m042 are proved equivalent by `make mutants-equiv`, at small sizes, m025 only when
+  pushes and pops wait for the free list's `init_done`. The bank bit that m042 changes is an
+  interface field that the throttle's own account store never reads.
 - The free-list and egress proofs are bounded (depths 40, 40 and 18 after reset), and no proof
   covers liveness, a second reset, parity errors or the egress drain strobes (see the formal proofs
   document).
-- The coverage report is not yet a step of `make ci`. It passes on the runs above, where every
-  cover point of the test plan is hit. One branch of the cancel builder and two lines of the scope
-  lists are still not reached (see the test plan's coverage holes), far inside the 90% threshold.
+- One branch of the cancel builder (a pass whose lead over its 8-cycle clock falls to its floor) and
+  two lines of the scope lists (a host read beyond the table, which the table access answers with
+  `SLVERR` before it reaches the lists) are not reached by any test (see the test plan's coverage
+  holes). They are not excluded, and the block stays far above the 90% threshold.
+- After a long egress stall the overdue cancels of a pass leave back to back for about 17 cancels
+  and then one every 5 cycles, paced by the five-beat audit records. The specification says only
+  that overdue cancels leave back to back, so `gate_cancel_long_stall` checks that no cancel
+  leaves early and none later than that pace, not the exact cycle of each.
+- No directed kill unit test releases the overflow set during an account search. Only the random
+  request streams of `kill_1` and `kill_2` reach overflow releases.
