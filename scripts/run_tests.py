@@ -266,10 +266,12 @@ class Scheduler:
             if known is None:
                 return (0, float(self.builds[self.tests[name]["build"]]["size"]), -self.order[name])
             return (1, known, -self.order[name])
-        runs = [self.history.get(f"run {test}") for test, spec in self.tests.items()
+        # a run without a time of its own, such as a new test, counts as nothing, so that its
+        # build keeps the place that its other runs give it
+        runs = [self.history.get(f"run {test}", 0.0) for test, spec in self.tests.items()
                 if spec["build"] == name]
         known = self.history.get(f"build {name}")
-        if known is None or None in runs:
+        if known is None:
             return (0, 2.0 * self.builds[name]["size"], 0)
         return (1, known + max(runs, default=0.0), 0)
 
