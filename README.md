@@ -153,11 +153,11 @@ UNIT=<unit>` times that netlist as `make sta` does, and `make pnr UNIT=<unit>` l
 | Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of the walker alone, the builder taking cancel k at the first + 8k and the order store free two cycles in six: 64 sessions of one order, one order in each session under one account, session, account and global passes over a full book of 4,096 orders, a global pass that meets a bad session head and goes on as a scan, and a global scan after a list parity error | one cancel every 8 cycles | 8.00 cycles mean and 8 longest in every shape, no cancel later than the first + 8k | `make test` (`cancel_gen_shapes`) |
 | Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +445.1 ps, 0 of 204,937 endpoints failing, on the RTL before the kill unit was split and its pass choice changed. The worst path is the 64-bit negation of the account's maximum notional in the checks unit | `make synth`, `make sta` |
-| Line coverage of the RTL units, whole block | 90% | 99.9%, 906 of 907 points (13 line and branch points left out with reasons), over 141 passing tests: a full `make test` without the four newest tests, merged with a run of those four and of `gate_state_tables` | `make coverage-report` (`scripts/coverage.py --also` for the second folder) |
-| Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,333 of 1,334 points, same runs | `make coverage-report` (same runs) |
-| Cover points of the test plan hit | all | 84 of 84, same runs | `make coverage-report` (same runs) |
-| Formal proofs at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in the formal proofs document) | every proof passes | 9 of 9 pass, the longest (sequencer, pdr) in 73 s | `make formal` |
-| Planted RTL faults caught | all must-kill rows | 51 of 51 must-kill rows killed (the table holds 54 rows, 27 in control logic, with 2 book rows waived and 1 throttle row pending, see Known issues) | `make mutants` |
+| Line coverage of the RTL units, whole block | 90% | 99.9%, 907 of 908 points (13 line and branch points left out with reasons), merged over the 142 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
+| Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,329 of 1,330 points, same run | `make ci` (coverage phase) |
+| Cover points of the test plan hit | all | 84 of 84, same run | `make ci` (coverage phase) |
+| Formal proofs at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in the formal proofs document) | every proof passes | 9 of 9 pass, the longest (sequencer, pdr) in 184 s on two cores | `make formal` (static phase of `make ci`) |
+| Planted RTL faults caught | all must-kill rows | 51 of 51 must-kill rows killed. The table holds 54 rows, 27 in control logic: 51 must-kill, m021 waived (it survives `book_1`, see Known issues) and m025 and m042 proved equivalent | `make mutants` (mutation phase of `make ci`), `make mutants-equiv` |
 
 The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
 random multi-session tests (`gate_random_1` to `gate_random_3`, both layouts, random egress
@@ -176,6 +176,32 @@ that per session the egress equals the ingress minus rejects plus generated canc
 from the release and choice rules, and `gate_cancel_release_race` checks review case T3 at the
 egress.
 
+### CI time
+
+`.ci/run` on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1 bash .ci/run`),
+took 69.4 minutes (4,165 s wall) and passed: 9 of 9 proofs, 51 of 51 must-kill mutants killed,
+142 tests passed and 0 failed, and the coverage report passed. The aim is under 60 minutes, and
+the CI limit is 120 minutes (see Known issues).
+
+| Phase | Wall (s) | CPU (s) |
+| --- | ---: | ---: |
+| static (lint, elab, formal) | 527 | 523 |
+| mutants | 1,905 | 1,893 |
+| test | 4,160 | 5,853 |
+| coverage | 5 | 5 |
+| all, side by side on two cores | 4,165 | 8,273 |
+
+| Longest builds | CPU (s) | Longest runs | CPU (s) |
+| --- | ---: | --- | ---: |
+| `gate_default` | 826 | `gate_book_full` | 121 |
+| `gate_reduced` | 783 | `gate_live_count_wrap` | 114 |
+| `gate_minimal` | 704 | `gate_ratio_saturation` | 95 |
+| `control_off` | 246 | `gate_cancel_rate` | 95 |
+| `book_default` | 110 | `gate_throttle_random_default` | 83 |
+
+The builds of `control` and of most unit testbenches are shared with the mutation baseline
+through ccache, so they cost little in the test phase. @@CI8@@
+
 ### Area per unit
 
 Cells (macros included), flops and macros per top-level unit instance at default sizes, from a
@@ -184,8 +210,7 @@ boundaries. The framers, egress, notice and audit logic outside their FIFOs is f
 top level by the flow. The figures are those of the RTL before the kill request queue, the walker
 prefetch and the unit splits. That run wrote its statistics and then stopped at the flow's final
 netlist check on the walker's pass-start signal, which two modules drove through one interface
-(fixed since). A run on the current RTL had spent 35 minutes mapping the kill unit alone and had
-not finished when these figures were written.
+(fixed since).
 
 | Unit instance | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
@@ -209,6 +234,19 @@ not finished when these figures were written.
 | `(top level, flattened units)` | 4,307 | 629 | 0 |
 | `u_verdict` | 2,356 | 692 | 0 |
 | whole block | 1,153,687 | 152,492 | 1,008 |
+
+The kill unit synthesized alone at default sizes, with its interface ports as plain ports, before
+and after it was split into the kill state and the pass requests and its pass choice stopped
+copying the pending bits. The slack is that of the unit's netlist at the slow corner with ideal
+clocks, no wire delay, and the block's port budgets on every unit port.
+
+| Kill unit alone | Cells | Flops | Endpoints | Worst setup slack | Failing endpoints |
+| --- | ---: | ---: | ---: | ---: | ---: |
+| before the split | 173,202 | 24,007 | 24,160 | +495.2 ps | 0 |
+| after the split | 152,250 | 19,823 | 19,976 | +547.8 ps | 0 |
+
+Both rows are measured by `make synth-unit UNIT=kill` and `make sta-unit UNIT=kill`, and neither
+has a slew or capacitance violation.
 
 ### Layout per unit
 
@@ -240,8 +278,10 @@ global routing its worst setup slack at WC was -3.7 ps, with 0 hold violations, 
 the account's maximum notional: from the input `config_in.account` (640 ps input delay) through 28
 OR-dominated gates and 16 buffers to `config_max_notional_negated[62]`. Fifteen of those buffers
 are hold buffers, added because of the 60 ps minimum input delay (see Known issues), and they cost
-492 ps. The hold line, verdict, lookup, exposure and walker (`cancel_gen`) units are listed in
-`syn/config.mk` but have not been laid out, and the other units are not listed yet.
+492 ps. The hold line, verdict, lookup, exposure, walker (`cancel_gen`) and kill units are listed in
+`syn/config.mk` but have not been laid out, and the other units are not listed yet. The fix that
+the checks path needs (a shallower negation in the RTL, or input budgets that model the clock
+insertion of the flops that drive these inputs in the block) has not been made.
 
 ## Known issues
 
@@ -265,11 +305,11 @@ are hold buffers, added because of the 60 ps minimum input delay (see Known issu
   48-byte message in 13 cycles at full load), and a cancel image of 57 bytes or more holds
   released messages back until the pass ends, as the specification states.
 - Timing of the whole block is measured after synthesis only, without placement, wire delay or a
-  clock tree, and the full-size timing run (`make synth`, `make sta`) has not been repeated since the kill request
-  queue (about 4,000 more flops in the kill unit, and a compare of the visited order's scopes with
-  all 32 queue entries), the walker prefetch and the unit splits. The slow mapping of the new kill
-  unit in `make synth-units` suggests that its timing needs checking first. Only the units in the
-  layout table have been laid out (see Layout per unit), and the netlist test has not been run.
+  clock tree, and the full-size run (`make synth`, `make sta`, about three hours) has not been
+  repeated since the kill unit was split. The kill unit alone meets the clock with +547.8 ps after
+  synthesis (see Area per unit), but the whole block has not been timed with it. The area table
+  per unit comes from an older RTL. Only the units in the layout table have been laid out (see
+  Layout per unit), and the netlist test has not been run.
 - A unit laid out alone takes its inputs from ports with the block's 60 ps minimum input delay,
   while the propagated clock reaches its flops about 290 ps after the clock port. The flow
   therefore puts hold buffers on almost every input (4,490 in the checks unit), which the unit
@@ -278,7 +318,14 @@ are hold buffers, added because of the 60 ps minimum input delay (see Known issu
 - The template and session read selects that the extractors drive into the table access are single
   wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack, but
   placement may change that.
-@@CI_KNOWN@@
+- `.ci/run` pinned to two cores takes 69.4 minutes and 8,273 CPU seconds (see CI time), past the
+  60 minutes aimed at, though inside the 120 minutes a CI run may take. This is the best figure
+  after two attempts. The code before ccache and the book testbench rework took 2 hours 43 minutes
+  on two cores and failed, with `book_full_size` past its time-out. The three top-level builds take 2,313 CPU seconds, gcc on about 47 MB of C++ each,
+  and the top-level runs most of the rest. C++ optimization below -O1 makes the runs several times
+  slower, so it does not pay. The unit testbenches of the units that are not among the hardest have
+  not been folded into top-level tests, because their mutant rows would then need top-level
+  builds.
 - State read-back is compared with the model in full at reduced table sizes. At default sizes it
   covers the throttle tables, a sample of the book in the mass-cancel tests, the written entries
   and 256 random others per table in `gate_state_random_default`, and the pair and its account in
