@@ -321,11 +321,13 @@ insertion of the flops that drive these inputs in the block) has not been made.
 - `.ci/run` pinned to two cores takes 69.4 minutes and 8,273 CPU seconds (see CI time), past the
   60 minutes aimed at, though inside the 120 minutes a CI run may take. This is the best figure
   after two attempts. The code before ccache and the book testbench rework took 2 hours 43 minutes
-  on two cores and failed, with `book_full_size` past its time-out. The three top-level builds take 2,313 CPU seconds, gcc on about 47 MB of C++ each,
-  and the top-level runs most of the rest. C++ optimization below -O1 makes the runs several times
-  slower, so it does not pay. The unit testbenches of the units that are not among the hardest have
-  not been folded into top-level tests, because their mutant rows would then need top-level
-  builds.
+  on two cores and failed, with `book_full_size` past its time-out. The three top-level builds
+  take 2,313 CPU seconds, gcc on about 47 MB of C++ each, and the top-level runs most of the rest.
+  C++ optimization below -O1 makes the runs several times slower, so it does not pay. The unit
+  testbenches of the units that are not among the hardest have not been folded into top-level
+  tests, because their mutant rows would then need top-level builds and runs.
+- A mutant that runs into its wall-clock limit is killed with its whole process group, and the
+  jobserver tokens that its build held are lost, so the rest of `make ci` runs with fewer jobs.
 - State read-back is compared with the model in full at reduced table sizes. At default sizes it
   covers the throttle tables, a sample of the book in the mass-cancel tests, the written entries
   and 256 random others per table in `gate_state_random_default`, and the pair and its account in
