@@ -200,7 +200,11 @@ the CI limit is 120 minutes (see Known issues).
 | `book_default` | 110 | `gate_throttle_random_default` | 83 |
 
 The builds of `control` and of most unit testbenches are shared with the mutation baseline
-through ccache, so they cost little in the test phase. @@CI8@@
+through ccache, so they cost little in the test phase. The same run on all eight cores of this
+machine, of the final commit and with a layout run on three of the cores beside it, took 20.6
+minutes (1,235 s wall, 8,079 CPU seconds: static 439, mutants 2,045, test 5,591, coverage 4) and
+passed with the same results. The two-core run was of the code before the last change to the test
+runner's schedule, which changes only the order of builds whose new tests have no time yet.
 
 ### Area per unit
 
