@@ -249,8 +249,10 @@ clocks, no wire delay, and the block's port budgets on every unit port.
 | before the split | 173,202 | 24,007 | 24,160 | +495.2 ps | 0 |
 | after the split | 152,250 | 19,823 | 19,976 | +547.8 ps | 0 |
 
-Both rows are measured by `make synth-unit UNIT=kill` and `make sta-unit UNIT=kill`, and neither
-has a slew or capacitance violation.
+Both rows are measured by `make synth-unit` and `make sta-unit` for the kill unit, and neither has
+a slew or capacitance violation. The runs named the unit by its module (`UNIT=ptg_kill`), before
+the layout flow's unit table took over the names. The same runs are now `UNIT=kill` and have not
+been repeated under that name.
 
 ### Layout per unit
 
