@@ -115,7 +115,6 @@ module ptg_checks
   logic                             config_account_disabled;
   logic                             config_notional_limited;
   logic signed [NOTIONAL_WIDTH-1:0] config_max_notional;
-  logic signed [NOTIONAL_WIDTH-1:0] config_max_notional_negated;
   logic                             config_instrument_disabled;
   logic                             config_restricted;
   logic                             config_quantity_over;
@@ -127,13 +126,13 @@ module ptg_checks
   logic                             config_reference_parity_error;
 
   // A limit of 2^63 or more can never be exceeded by a capped notional, so it is flagged here
-  // and the final compare works on signed values.
+  // and the final compare works on signed values. The limit is negated one stage later, from a
+  // register, so the 64-bit carry chain never follows the table read.
   always_ff @(posedge clk) begin
     if (stage_valid[ConfigStage]) begin
       config_account_disabled <= !config_in.account.enable;
       config_notional_limited <= !config_in.account.max_notional[NOTIONAL_WIDTH-1];
       config_max_notional <= $signed(config_in.account.max_notional);
-      config_max_notional_negated <= -$signed(config_in.account.max_notional);
       config_instrument_disabled <= !config_in.instrument.enable;
       config_restricted <= config_in.instrument.restricted;
       config_quantity_over <= key_quantity > config_in.instrument.max_quantity;
@@ -236,7 +235,7 @@ module ptg_checks
       price_min_length <= key_min_length;
       price_max_length <= key_max_length;
       price_max_notional <= config_max_notional;
-      price_max_notional_negated <= config_max_notional_negated;
+      price_max_notional_negated <= -config_max_notional;
       price_parity_event <= parity_any_bad;
       price_session_parity_error <= key_session_parity_error;
       price_parity_table <= parity_first_table;
