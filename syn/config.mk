@@ -14,6 +14,10 @@ unit_top_exposure = ptg_exposure
 unit_top_cancel_gen = ptg_cancel_gen
 unit_top_kill = ptg_kill
 
+# units too large to lay out alone at default sizes take the reduced sizes of the gate tests
+unit_params_kill = NUM_ACCOUNTS 256
+unit_params_lookup = NUM_ACCOUNTS 256 NUM_INSTRUMENTS 1024
+
 ifeq ($(PTG_UNIT),)
 export DESIGN_NAME = ptg_gate
 else ifeq ($(unit_top_$(PTG_UNIT)),)
