@@ -27,6 +27,8 @@ export DESIGN_NAME = $(unit_top_$(PTG_UNIT))
 export VERILOG_TOP_PARAMS = $(unit_params_$(PTG_UNIT))
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export POST_FINAL_REPORT_TCL = $(PTG_ROOT)/syn/layout_report.tcl
+export PRE_CTS_TCL = $(PTG_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PTG_ROOT)/syn/hold_repair.tcl
 endif
 
 PTG_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
