@@ -83,9 +83,9 @@ Built and tested:
 | `rtl/` | RTL, file list `ptg_gate.f`, bound checkers in `chk/` (list `ptg_chk.f`), interfaces in `if/`, lint waivers in `lint/` |
 | `dv/` | reference model in `model/`, top-level testbench in `tb/`, unit testbenches in `unit/`, SRAM macro models in `models/`, test, build and time lists in `tests/`, test inputs in `tests/cases/`, cover modules and coverage exclusions in `cover/`, formal harnesses in `formal/`, mutant table and equivalence proofs in `mutants/` |
 | `doc/` | interface specification (`interface.rst`) with its generated hash rows (`hash_rows.inc`), state-core design (`state_core.rst`), design review (`design_review.rst`), test plan (`test_plan.rst`) and formal proofs (`formal.rst`) |
-| `syn/` | ASAP7 synthesis and layout configuration, configuration for one unit alone, timing script, elaboration script |
+| `syn/` | ASAP7 flow configuration with its table of layout units, clock and port constraints, timing script, layout report script, elaboration script |
 | `sw/` | C register header |
-| `scripts/` | test runner, coverage report, formal proof runner, mutation flow, per-unit area table, hash table generator, register header check |
+| `scripts/` | test runner, coverage report, formal proof runner, mutation flow, per-unit area table, layout report check, hash table generator, register header check |
 | `.ci/` | CI entry script `run` |
 
 ## Build and test
@@ -103,7 +103,7 @@ jobs that one phase leaves idle go to the others:
 
 | Phase | Content |
 | --- | --- |
-| static | `make lint` (Verilator `-Wall` and slang on the default build, the build with every optional feature left out and the synthesis view with the SRAM macro models, and Verible on every source), `make elab` (Yosys reads the whole design and fails on latches, combinational loops, undriven or multiply driven nets) and `make formal` (the SymbiYosys proofs of the hold line, FIFO, free list, sequencer and egress, one line per proof) |
+| static | `make lint` (Verilator `-Wall` and slang on the default build, the build with every optional feature left out and the synthesis view with the SRAM macro models, and Verible on every RTL and checker source), `make elab` (Yosys reads the whole design and fails on latches, combinational loops, undriven or multiply driven nets) and `make formal` (the SymbiYosys proofs of the hold line, FIFO, free list, sequencer and egress, one line per proof) |
 | test | `make test`: the check of `sw/ptg_regs.h` against the register map and reason codes, then the unit and top-level tests of `dv/tests/list.txt` |
 | mutants | `make mutants`: every must-kill and waived row of the mutant table, each applied to a copy and run against its test |
 | coverage | `make coverage-report` on the data of the test phase, after it |
@@ -116,11 +116,13 @@ checks that the EDA tools are on the path and runs `make ci`.
 
 Every Verilator build compiles through ccache, whose cache is placed in the build folder, so a
 clean run starts empty and writes nothing outside it. Every testbench is built with Verilator line,
-branch and user coverage, and one build serves the tests, the coverage report and the unmutated
-baseline of the mutation run, so a mutant recompiles only the C++ files that its fault changes.
+branch and user coverage, and one build serves the tests and the coverage report. The unmutated
+baseline of the mutation run is built the same way from its own copy of the sources and shares the
+cache, so a mutant recompiles only the C++ files that its fault changes.
 The test runner starts the builds and runs with the longest first. When the build folder holds no
 times of its own, the CPU seconds in `dv/tests/times.txt` serve as weights, and
-`scripts/run_tests.py --save-times` rewrites that table from the last `make test`.
+`scripts/run_tests.py --save-times` rewrites that table from the last `make test` in `build/`
+(`--build-dir` names the `sim` folder of another build folder).
 
 `make coverage` runs the tests and then `make coverage-report`, which reports line and branch
 coverage per RTL unit and for the block and checks the cover points of the test plan. It fails
@@ -156,7 +158,7 @@ UNIT=<unit>` times that netlist as `make sta` does, and `make pnr UNIT=<unit>` l
 | Line coverage of the RTL units, whole block | 90% | 99.9%, 907 of 908 points (13 line and branch points left out with reasons), merged over the 142 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
 | Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,329 of 1,330 points, same run | `make ci` (coverage phase) |
 | Cover points of the test plan hit | all | 84 of 84, same run | `make ci` (coverage phase) |
-| Formal proofs at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in the formal proofs document) | every proof passes | 9 of 9 pass, the longest (sequencer, pdr) in 184 s on two cores | `make formal` (static phase of `make ci`) |
+| Formal proofs at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in Formal Proofs, Proofs) | every proof passes | 9 of 9 pass, the longest (sequencer, pdr) in 184 s on two cores | `make formal` (static phase of `make ci`) |
 | Planted RTL faults caught | all must-kill rows | 51 of 51 must-kill rows killed. The table holds 54 rows, 27 in control logic: 51 must-kill, m021 waived (it survives `book_1`, see Known issues) and m025 and m042 proved equivalent | `make mutants` (mutation phase of `make ci`), `make mutants-equiv` |
 
 The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
@@ -173,8 +175,8 @@ back every entry of tables 10 and 11 after each run. The mass-cancel tests (`gat
 the exchange model confirm every generated cancel and then read the state back, and they check
 that per session the egress equals the ingress minus rejects plus generated cancels.
 `gate_cancel_kill_stream` predicts every pass of kill writes 2 to 10 cycles apart across scopes
-from the release and choice rules, and `gate_cancel_release_race` checks review case T3 at the
-egress.
+from the release and choice rules, and `gate_cancel_release_race` checks case T3 of the Design
+Review at the egress.
 
 ### CI time
 
@@ -291,22 +293,22 @@ insertion of the flops that drive these inputs in the block) has not been made.
 
 ## Known issues
 
-- After a list parity error, a session or account pass scans every order-store slot at one slot per
-  free order-store cycle, and only one slot in 8 to 64 holds an order of its scope, so such a pass
-  runs at 25 to 230 cycles per cancel over a full book instead of 8 (`cancel_gen_scan_scope`,
-  listed as a known-issue test, review case W4). A global scan keeps the rate. A fix needs a record
-  of live slots per scope that does not depend on the lists.
+- After a list parity error, a session or account pass scans every order-store slot at one slot
+  per free order-store cycle, and only one slot in 8 to 64 holds an order of its scope, so such a
+  pass runs at 25 to 230 cycles per cancel over a full book instead of 8 (`cancel_gen_scan_scope`, a
+  known-issue test of `make test`, Design Review case W4). A global scan keeps the rate. A fix needs
+  a record of live slots per scope that does not depend on the lists.
 - Each pass keeps one cancel every 8 cycles, but separate passes follow one another at the
   walker's turnaround: 32 account passes of one order each take 25.0 cycles per pass in
-  `gate_cancel_rate`. The specification sets no interval between passes.
+  `gate_cancel_rate` (`make test`). The specification sets no interval between passes.
 - When 32 kill requests wait in the request queue, further requests join an overflow set that is
-  released with the rule of its newest request, so those requests wait for later writes (review
-  case T16). With one write every second cycle this needs the drain to hold a request 67 cycles or
-  more after its write.
+  released with the rule of its newest request, so those requests wait for later writes (Design
+  Review case T16). With one write every second cycle this needs the drain to hold a request 67
+  cycles or more after its write.
 - A report that stops in mid-message holds the report-side shadow hold, and with it a banked table
-  write, until its `tlast` arrives or reset, as the specification states (review case T8). While
-  such a write waits, every other table command answers `SLVERR`, so software checks
-  `STATUS.SHADOW_HOLD` before a banked write when it may need the state tables meanwhile.
+  write, until its `tlast` arrives or reset, as the specification states under Shadow hold (Design
+  Review case T8). While such a write waits, every other table command answers `SLVERR`, so software
+  checks `STATUS.SHADOW_HOLD` before a banked write when it may need the state tables meanwhile.
 - During a pass the ingress slows to what the egress and the audit stream leave (about one
   48-byte message in 13 cycles at full load), and a cancel image of 57 bytes or more holds
   released messages back until the pass ends, as the specification states.
@@ -363,11 +365,11 @@ insertion of the flops that drive these inputs in the block) has not been made.
   pushes and pops wait for the free list's `init_done`. The bank bit that m042 changes is an
   interface field that the throttle's own account store never reads.
 - The free-list and egress proofs are bounded (depths 40, 40 and 18 after reset), and no proof
-  covers liveness, a second reset, parity errors or the egress drain strobes (see the formal proofs
-  document).
+  covers liveness, a second reset, parity errors or the egress drain strobes (see Formal Proofs,
+  Limits).
 - One branch of the cancel builder (a pass whose lead over its 8-cycle clock falls to its floor) and
   two lines of the scope lists (a host read beyond the table, which the table access answers with
-  `SLVERR` before it reaches the lists) are not reached by any test (see the test plan's coverage
+  `SLVERR` before it reaches the lists) are not reached by any test (see Test Plan, Coverage
   holes). They are not excluded, and the block stays far above the 90% threshold.
 - After a long egress stall the overdue cancels of a pass leave back to back for about 17 cancels
   and then one every 5 cycles, paced by the five-beat audit records. The specification says only
