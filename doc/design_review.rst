@@ -264,7 +264,8 @@ Review of the throttle and mass-cancel rules
 
 The rules for throttles, the ratio window, mass cancel and the report-side shadow hold were
 reviewed in the same way after they were written. The faults below were shown with failing cases.
-Where the fix column names no change, the case stays in the known issues of the README.
+Where the fix column names no change, the specification states the behaviour as it stands, and the
+known issues of the README list the cases that limit the block (T8 here and W4 below).
 
 .. list-table::
    :header-rows: 1
@@ -494,7 +495,8 @@ same form. They change no rule of the specification.
        queue compares are registered a cycle earlier and corrected for the head release and the
        push of that cycle. The unit is split into the kill state and the pass requests.
      - ``kill_1``, ``kill_2``, ``kill_default`` (releases and takes racing a search),
-       ``gate_cancel_kill_stream``, ``gate_cancel_release_race``, ``make synth-unit UNIT=ptg_kill``.
+       ``gate_cancel_kill_stream``, ``gate_cancel_release_race``, ``make synth-unit UNIT=kill``
+       (run as ``UNIT=ptg_kill`` before the layout unit table named the units).
    * - F4
      - The coverage exclusions are keyed by line number, so an edit above an excluded line moves
        the exclusion onto a real line without notice.

@@ -354,7 +354,7 @@ still wait in the visit queue for the builder, so the pass keeps its clock acros
 slot that is still in the queue as a walked order is skipped, and a walked order handed after its
 mark word was read is added to an overlay of that word. A mark read waits until the queue of marks
 is written. The scan reads one slot per free order-store cycle, so its interval depends on how
-densely the live orders of the scope fill the order store (see the design review).
+densely the live orders of the scope fill the order store (see Design Review, case W4).
 
 The order store flags an entry that came from the RAM with bad parity (an entry forwarded from a
 write in flight is always good). The visit queue skips such an order at its decision and holds it
