@@ -306,22 +306,22 @@ run above.
      - Kill and mass cancel
      - ``gate_cancel_rate``
    * - A pass never builds a cancel from an order-store entry with bad parity, skips the order and goes on, and the error is logged as table 9 with the slot, in a session walk and an account walk
-     - Kill and mass cancel, Parity; walker parity rules
+     - Kill and mass cancel; Checks, Parity
      - ``gate_cancel_store_parity``
    * - A bad word of the record of cancelled slots that the scan after a list parity error reads counts every slot in it as cancelled, is logged as table 15 with the word number, and no order is cancelled twice; a pass that starts as a scan of untrusted lists reads no record
-     - Kill and mass cancel, Parity; walker parity rules
+     - Kill and mass cancel; Checks, Parity
      - ``gate_cancel_marks_parity``
    * - Request queue release (w + 36 and drained, oldest first, one per cycle), one pending-pass bit per scope, the walker's choice in rank order from releases up to s - 2, a second pass only for a request released after the first was taken, with kill writes 2 to 10 cycles apart over global, session and account scopes, with and without MASS_CANCEL
-     - Kill and mass cancel; kill request rules
+     - Kill and mass cancel
      - ``gate_cancel_kill_stream``
    * - A release from the cycle before the choice to the take, of a lower account in the chosen group, of a lower group, of a session or of the chosen account, never changes an account pass's choice; a release of the chosen scope up to the take cycle is served by that pass and one in the cycle after causes a second pass, for account and session passes
-     - Kill and mass cancel; kill request rules
+     - Kill and mass cancel
      - ``kill_1``, ``kill_2``, ``kill_default``
    * - The walker counts a kill only once the write that set it is released, so no cancel is built for an order before it has left the egress and none leaves ahead of it (review case T3)
-     - Kill and mass cancel; walker-view rule
+     - Kill and mass cancel
      - ``gate_cancel_release_race``
    * - A parity error in the cancel image, cancel template or session entry read by a build is a parity event per cancel, logged with that table and index, and the cancel is still built from the stored data
-     - Kill and mass cancel, Parity
+     - Kill and mass cancel; Checks, Parity
      - ``gate_cancel_build_parity``
    * - The cancel image, cancel template and LAYOUT are read in the bank active when the cancel is built, with a COMMIT during the pass
      - Kill and mass cancel, Control
@@ -337,7 +337,7 @@ run above.
      - ``gate_cancel_random_1``, ``gate_cancel_random_2``
    * - A report held mid-message across a COMMIT keeps SHADOW_HOLD and the TABLE_BUSY of a banked write until its ready cycle r_sched + T_R, with no time limit, and TABLE_BUSY clears within 64 cycles of the end of the hold; before the banked write, state-table reads and writes, reads of both banks and a reference-price write complete in their usual time during the hold; while the write waits, table commands answer SLVERR and register writes, COUNTER_CLEAR, kill writes and orders on the new bank go on; the report is applied with the entries of its first beat's bank
      - Control, Shadow hold; Table access; review case T8
-     - ``gate_report_hold_commit``, gate_shadow_hold_report (short gap)
+     - ``gate_report_hold_commit``, ``gate_shadow_hold_report`` (short gap)
    * - A further COMMIT during that hold flips the bank at its own w + 4 and the held banked write lands in the shadow bank after the second flip
      - Control, Shadow hold; review case T8
      - ``gate_report_hold_two_commits``
@@ -348,7 +348,7 @@ run above.
      - State and commit order
      - ``gate_race_unknown``
    * - A bad free-list entry is dropped, is one parity event logged as table 14 index 0, and its slot is lost until reset, so the book fills one order short of NUM_ORDERS until a reset
-     - Parity; Open-order book
+     - Checks, Parity; Open-order book
      - ``gate_free_list_parity``
    * - A ``KILL_CONTROL`` write with scope 3 changes no kill bit, ``KILL_STATUS`` or ``IRQ_STATUS.KILL``, with no kill set, with every scope killed and with only an account killed
      - Kill and mass cancel
@@ -372,7 +372,7 @@ run above.
      - Throttles
      - ``gate_throttle_random_1``, ``gate_throttle_random_2``, ``gate_throttle_random_3``, ``gate_throttle_random_4``, ``gate_throttle_wrap``, ``gate_throttle_random_default``, ``gate_throttle_random_default_2``
    * - Book unit at the default sizes: every book result, host read and parity event against the unit model, with a directed host read of a bad index way and of a bad order-store entry
-     - Open-order book; Parity; Table access
+     - Open-order book; Checks, Parity; Table access
      - ``book_full_size``
    * - A cancel confirm and a host exposure write ready in the same cycle are served report first, and an order on that account committing from 4 cycles before to 6 cycles after them keeps 2 cycles from both. With the order 3 cycles after the tie the write commits 5 cycles after its ready cycle, after four cycles in a row without a served commit, and the exposure read back shows which commits came first
      - State and commit order
@@ -381,7 +381,7 @@ run above.
      - Checks, Parity
      - ``gate_parity_together``
    * - A bad account-list head met at the walk's first read makes the account pass a scan that cancels every live order of the account in slot order, the error is logged as table 13 with the head's index (``NUM_ORDERS`` + 64 + account), and the next pass starts as a scan
-     - Kill and mass cancel, Parity
+     - Kill and mass cancel; Checks, Parity
      - ``gate_cancel_head_parity``
    * - An egress stall of three quarters of a 300-cancel session pass leaves most of its cancels overdue. No cancel is presented before its due cycle, and overdue cancels leave back to back, or once the audit FIFO is full at the pace of the audit stream, one 5-beat record for every cancel
      - Kill and mass cancel
