@@ -104,7 +104,7 @@ jobs that one phase leaves idle go to the others:
 | Phase | Content |
 | --- | --- |
 | static | `make lint` (Verilator `-Wall` and slang on the default build, the build with every optional feature left out and the synthesis view with the SRAM macro models, and Verible on every RTL and checker source), `make elab` (Yosys reads the whole design and fails on latches, combinational loops, undriven or multiply driven nets) and `make formal` (the SymbiYosys proofs of the hold line, FIFO, free list, sequencer and egress, one line per proof) |
-| test | `make test`: the check of `sw/ptg_regs.h` against the register map and reason codes, then the unit and top-level tests of `dv/tests/list.txt` |
+| test | `make test`: the check of `sw/ptg_regs.h` against the register map and reason codes of the interface specification, then the unit and top-level tests of `dv/tests/list.txt` |
 | mutants | `make mutants`: every must-kill and waived row of the mutant table, each applied to a copy and run against its test |
 | coverage | `make coverage-report` on the data of the test phase, after it |
 
