@@ -133,8 +133,10 @@ module ptg_parity_log
   // count and log
   logic parity_logged;
 
-  assign first_unlogged = first_valid_q && !log_valid;
-  assign parity_logged  = first_unlogged && !log_write;
+  // An event that meets a log clear is logged after it, so the interrupt never points at an empty
+  // log.
+  assign first_unlogged = first_valid_q && (!log_valid || log_write);
+  assign parity_logged  = first_unlogged;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -151,14 +153,14 @@ module ptg_parity_log
       log_valid <= 1'b0;
       log_table <= TABLE_ORDER_TEMPLATE;
       log_index <= '0;
-    end else if (log_write) begin
-      log_valid <= 1'b0;
-      log_table <= TABLE_ORDER_TEMPLATE;
-      log_index <= '0;
     end else if (parity_logged) begin
       log_valid <= 1'b1;
       log_table <= first_table_q;
       log_index <= first_index_q;
+    end else if (log_write) begin
+      log_valid <= 1'b0;
+      log_table <= TABLE_ORDER_TEMPLATE;
+      log_index <= '0;
     end
   end
 

@@ -2028,6 +2028,11 @@ module tb_ptg_control #(
         read_value(RegIrqStatus, value);
         check(value[0], $sformatf(
               "IRQ_STATUS.PARITY clear, event %0d cycles before the PARITY_LOG write", distance));
+        // an event that reaches the log in the cycle of the clear or later stays logged
+        if (distance <= 1) begin
+          expect_log(1'b1, int'(TABLE_ACCOUNT_CONFIG), delay, $sformatf(
+                     "event %0d cycles before the PARITY_LOG write", distance));
+        end
         read_value(RegParityCount, value);
         check(value == count_before + 1, $sformatf(
               "PARITY_COUNT %0d, expected %0d, event %0d cycles before the PARITY_LOG write",
