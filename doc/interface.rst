@@ -491,7 +491,8 @@ Every parity event is counted in ``PARITY_COUNT``. A parity event is one order-s
 report with at least one bad entry in use, or one host read of a bad entry. The first event after
 ``PARITY_LOG`` was cleared is logged with its table and index (for a message, the bad entry with
 the lowest table number) and sets ``IRQ_STATUS.PARITY``. An event that meets the write that clears
-the log is logged after the clear, so the interrupt never points at an empty log.
+the log is logged after the clear, so the clear never drops an event that software could not have
+read.
 
 A valid report reads both book-index buckets of its key and, when the key is found, the order's
 order-store entry. When the report then applies to that order (it is not counted in

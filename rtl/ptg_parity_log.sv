@@ -133,8 +133,8 @@ module ptg_parity_log
   // count and log
   logic parity_logged;
 
-  // An event that meets a log clear is logged after it, so the interrupt never points at an empty
-  // log.
+  // An event that meets a log clear is logged after it, so a clear never drops an event that
+  // software could not have read.
   assign first_unlogged = first_valid_q && (!log_valid || log_write);
   assign parity_logged  = first_unlogged;
 
