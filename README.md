@@ -149,7 +149,7 @@ UNIT=<unit>` times that netlist as `make sta` does, and `make pnr UNIT=<unit>` l
 | Ingress backpressure under the same load | none | 0 boundary cycles with `tvalid` high and `tready` low | `make test` (`gate_latency`) |
 | Reports lost under the same load | none | 0 of 1,296, every counter equal to the model | `make test` (`gate_latency`) |
 | Return to exact latency after an egress stall of 1, 7 or 40 cycles under full load | every later message at 32 | first exact message 65 to 69 cycles after the stall ends, every later one exact | `make test` (`gate_latency_recovery`) |
-| BOOK_FULL rejects among 65,536 new orders with random keys, default sizes | | 0 of 65,536, every verdict equal to the model | `make book-full` (`gate_book_full`) |
+| BOOK_FULL rejects among 65,536 new orders with random keys, default sizes | none set, the figure is stated in the specification | 0 of 65,536, every verdict equal to the model | `make book-full` (`gate_book_full`) |
 | Cancel interval of a mass-cancel pass at default sizes, 48-byte orders back to back on the other sessions (all rejected with `KILLED`), reports at full rate | one cancel every 8 cycles | 8.000 cycles mean, 8 minimum and maximum, over 1,024 intervals of a session pass and 2,345 of a global pass, every cancel at exactly the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of a global pass over 64 sessions of one live order each, and of an account pass over one order in each of the 64 sessions, default sizes | one cancel every 8 cycles | 8.000 cycles over 63 intervals in both, every cancel at exactly the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
@@ -322,10 +322,10 @@ insertion of the flops that drive these inputs in the block) has not been made.
   while the propagated clock reaches its flops about 290 ps after the clock port. The flow
   therefore puts hold buffers on almost every input (4,490 in the checks unit), which the unit
   would not need in the block, where these paths start at flops on the same clock tree. On the
-  worst setup path of the checks unit they add 492 ps.
+  worst setup path of the checks unit they add 492 ps (`make pnr UNIT=checks`).
 - The template and session read selects that the extractors drive into the table access are single
-  wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack, but
-  placement may change that.
+  wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack (`make
+  synth`, `make sta`), but placement may change that.
 - `.ci/run` pinned to two cores takes 69.4 minutes and 8,273 CPU seconds (see CI time), past the
   60 minutes aimed at, though inside the 120 minutes a CI run may take. This is the best figure
   after two attempts. The code before ccache and the book testbench rework took 2 hours 43 minutes
@@ -371,8 +371,8 @@ insertion of the flops that drive these inputs in the block) has not been made.
   two lines of the scope lists (a host read beyond the table, which the table access answers with
   `SLVERR` before it reaches the lists) are not reached by any test (see Test Plan, Coverage
   holes). They are not excluded, and the block stays far above the 90% threshold.
-- After a long egress stall the overdue cancels of a pass leave back to back for about 17 cancels
-  and then one every 5 cycles, paced by the five-beat audit records. The specification says only
+- After a long egress stall the overdue cancels of a pass leave back to back at first and then at
+  the pace of the five-beat audit records. The specification says only
   that overdue cancels leave back to back, so `gate_cancel_long_stall` checks that no cancel
   leaves early and none later than that pace, not the exact cycle of each.
 - No directed kill unit test releases the overflow set during an account search. Only the random
