@@ -832,6 +832,38 @@ module tb_ptg_scope_lists;
     end
   endtask
 
+  // Only this bench reaches the range check of the lists, because the table access answers SLVERR
+  // to an index past the table and never passes it on. One index repeats the low bits of a linked
+  // slot to catch an answer with that slot's links.
+  task automatic reads_past_table();
+    entry_t result;
+    entry_t linked;
+    int power;
+    int indexes[$];
+
+    quiesce();
+    power = 1;
+    while (power < TableEntries) power *= 2;
+    indexes = '{TableEntries, TableEntries + 1, power, power + 64, (1 << TABLE_INDEX_WIDTH) - 1};
+    foreach (live_pool[k]) begin
+      linked = expected_entry(live_pool[k]);
+      if (linked.data != '0) begin
+        indexes.push_back(power + live_pool[k]);
+        break;
+      end
+    end
+    if (indexes.size() < 6) fail("no linked slot to alias past the table");
+
+    foreach (indexes[k]) begin
+      host_read(indexes[k], result);
+      if (result.data != '0 || result.error) begin
+        fail($sformatf("host read of %0d past the table returned %h error %0d", indexes[k],
+                       result.data[67:0], result.error));
+      end
+    end
+    $display("lists: %0d host reads past the table of %0d entries", indexes.size(), TableEntries);
+  endtask
+
   // final walk of every list through the host port
   task automatic walk_list(input string name, input bit by_session, input int owner,
                            input int expected[$]);
@@ -1068,6 +1100,7 @@ module tb_ptg_scope_lists;
       if (round < injection_rounds) parity_round();
     end
 
+    reads_past_table();
     final_walk();
     idle(QuietCycles);
     if (expected_events.size() != 0)
