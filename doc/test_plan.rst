@@ -269,8 +269,8 @@ back through the host interface after the state, throttle and mass-cancel tests.
 Coverage holes
 --------------
 
-Every cover point of this plan is hit. One branch point and one line point of the RTL are still
-not reached by the CI list. Neither is excluded, and both stay in the figures above.
+Every cover point of this plan is hit. One branch point of the RTL is still not reached by the CI
+list. It is not excluded and stays in the figures above.
 
 .. list-table:: Points not reached
    :header-rows: 1
@@ -279,21 +279,26 @@ not reached by the CI list. Neither is excluded, and both stay in the figures ab
    * - Point
      - Stimulus it needs, and why it is still open
    * - ``ptg_cancel_builder.sv``, line 122, branch
-     - a pass whose lead over its 8-cycle clock falls to its floor. ``gate_cancel_long_stall``
-       holds the egress for three quarters of a 300-cancel pass and does not reach it, and no other
-       stimulus that the specification describes is known to reach it
-   * - ``ptg_scope_lists.sv``, lines 155 and 156
-     - a host read of the scope lists at an index beyond the table. At the top level every such
-       read answers ``SLVERR`` and does not reach the lists (``gate_state_tables`` reads five
-       indexes beyond the table, up to the largest ``TABLE_INDEX``), so only a unit testbench of
-       the lists can reach these lines
+     - the lead held at its floor of -2^30. The lead is 0 after reset and positive after a pass
+       start. It rises by 7 with each take and falls by one in each cycle without one, so the floor
+       needs at least 2^30 (1,073,741,824) cycles without a take, 2.75 s at 390.625 MHz. An idle
+       gate gets there in normal use, but a unit run of that length is about 7,000 times that of
+       ``cancel_builder_1``. A check that tells the floor from a wrap of the 32-bit lead needs a
+       stall of at least 2^31 cycles within a pass. ``gate_cancel_long_stall`` holds the egress for
+       three quarters of a 300-cancel pass and stays far from the floor
+
+The host read of the scope lists at an index past the table is reached only by the unit tests of
+the lists (``lists_1``, ``lists_2``, ``lists_default``), because the table access answers such a
+read with ``SLVERR`` and never passes it to the lists. The figures above were measured before that
+case was added to the unit testbench, so they still count lines 154 and 155 of
+``ptg_scope_lists.sv`` as not reached.
 
 Rules with tests from the verification of mass cancel and of the state core
 ---------------------------------------------------------------------------
 
 The verification of mass cancel and of the state core adds the tests below, some of them new and
 some extending tests of the list. All of them but ``book_full_size`` were counted in the measured
-run above.
+run above, the lists unit tests without their reads past the table, which came later.
 
 .. list-table:: Rules and tests of the mass-cancel and state-core verification
    :header-rows: 1
@@ -389,3 +394,6 @@ run above.
    * - Host reads of the scope lists at the first two indexes past the table, at its size rounded up to a power of two and 64 above that, and at the largest ``TABLE_INDEX`` answer ``SLVERR``
      - Host interface; Table access
      - ``gate_state_tables``
+   * - The lists unit answers a host read at an index past its table within 50 cycles with zero data and no parity error, at the first two indexes past the table, at its size rounded up to a power of two, 64 above that, that size plus the slot of a linked order, and the largest ``TABLE_INDEX``, and its lists read back equal to the model afterwards
+     - Table access
+     - ``lists_1``, ``lists_2``, ``lists_default``

@@ -365,10 +365,10 @@ insertion of the flops that drive these inputs in the block) has not been made.
 - The free-list and egress proofs are bounded (depths 40, 40 and 18 after reset), and no proof
   covers liveness, a second reset, parity errors or the egress drain strobes (see the formal proofs
   document).
-- One branch of the cancel builder (a pass whose lead over its 8-cycle clock falls to its floor) and
-  two lines of the scope lists (a host read beyond the table, which the table access answers with
-  `SLVERR` before it reaches the lists) are not reached by any test (see the test plan's coverage
-  holes). They are not excluded, and the block stays far above the 90% threshold.
+- One branch of the cancel builder (the lead over its 8-cycle clock held at its floor) is not
+  reached by any test, because the floor needs 2^30 cycles without a take, 2.75 s of operation and
+  far longer than a test of the list can run (see the test plan's coverage holes). It is not
+  excluded, and the block stays far above the 90% threshold.
 - After a long egress stall the overdue cancels of a pass leave back to back for about 17 cancels
   and then one every 5 cycles, paced by the five-beat audit records. The specification says only
   that overdue cancels leave back to back, so `gate_cancel_long_stall` checks that no cancel
