@@ -1521,6 +1521,18 @@ package ptg_state_test_pkg;
       check_counters();
     endtask
 
+    // account and instrument of one pool entry, 1,000 shares a side, and the host write latency
+    task setup_host_write_account(input int entry, output int account, output int instrument,
+                                  output bit [63:0] ticks, output int latency);
+      configure(1'b1, 1'b0);
+      account = account_pool[entry];
+      instrument = instrument_pool[entry];
+      ticks = order_ticks(0, instrument);
+      write_limits(account, 32'd1000, 32'd1000, 64'hffff_ffff_ffff_ffff, 64'hffff_ffff_ffff_ffff);
+      settle_both_banks(1);
+      host_write_latency(latency);
+    endtask
+
     // a host exposure write and an order on that account committing 2 to 8 cycles before or after it
     task test_host_write_spacing();
       int account;
@@ -1528,13 +1540,7 @@ package ptg_state_test_pkg;
       int latency;
       bit [63:0] ticks;
       int reached[int];
-      configure(1'b1, 1'b0);
-      account = account_pool[18];
-      instrument = instrument_pool[18];
-      ticks = order_ticks(0, instrument);
-      write_limits(account, 32'd1000, 32'd1000, 64'hffff_ffff_ffff_ffff, 64'hffff_ffff_ffff_ffff);
-      settle_both_banks(1);
-      host_write_latency(latency);
+      setup_host_write_account(18, account, instrument, ticks, latency);
       for (int d = -8; d <= 8; d++) begin
         bit [31:0] zero[$] = '{0, 0, 0, 0, 0, 0, 0, 0};
         bit [31:0] near[$] = '{990, 0, 0, 0, 0, 0, 0, 0};
@@ -2123,14 +2129,8 @@ package ptg_state_test_pkg;
       int latency;
       bit [63:0] ticks;
       int waits[int];
-      configure(1'b1, 1'b0);
-      account = account_pool[19];
-      instrument = instrument_pool[19];
-      ticks = order_ticks(0, instrument);
       sb.keep_commits = 1'b1;
-      write_limits(account, 32'd1000, 32'd1000, 64'hffff_ffff_ffff_ffff, 64'hffff_ffff_ffff_ffff);
-      settle_both_banks(1);
-      host_write_latency(latency);
+      setup_host_write_account(19, account, instrument, ticks, latency);
       for (int d = -4; d <= 6; d++) begin
         bit [31:0] zero[$] = '{0, 0, 0, 0, 0, 0, 0, 0};
         bit [31:0] staged[$] = '{10, 0, 0, 0, 0, 0, 0, 0};
