@@ -510,3 +510,21 @@ same form. They change no rule of the specification.
      - low
      - None in the RTL. The row is proved equivalent.
      - ``make mutants-equiv``.
+
+A read of the specification against the RTL found the fault below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 33 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - D1
+     - A parity event that met the write clearing ``PARITY_LOG`` was counted and set
+       ``IRQ_STATUS.PARITY``, while the log stayed empty.
+     - low
+     - The event is logged after the clear, and the specification says so.
+     - ``control_1``, ``control_2`` (event strobes swept around the clear, the log read back).
