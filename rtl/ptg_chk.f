@@ -15,6 +15,9 @@ rtl/chk/ptg_egress_chk.sv
 rtl/chk/ptg_exposure_chk.sv
 rtl/chk/ptg_exposure_store_chk.sv
 rtl/chk/ptg_extractor_chk.sv
+rtl/chk/ptg_extractor_shift_chk.sv
+rtl/chk/ptg_extractor_match_chk.sv
+rtl/chk/ptg_extractor_fields_chk.sv
 rtl/chk/ptg_fifo_chk.sv
 rtl/chk/ptg_framer_chk.sv
 rtl/chk/ptg_free_list_chk.sv

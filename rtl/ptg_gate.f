@@ -42,6 +42,9 @@ rtl/ptg_cancel_builder.sv
 rtl/ptg_mul_sat.sv
 rtl/ptg_framer.sv
 rtl/ptg_hold_line.sv
+rtl/ptg_extractor_shift.sv
+rtl/ptg_extractor_match.sv
+rtl/ptg_extractor_fields.sv
 rtl/ptg_extractor.sv
 rtl/ptg_lookup.sv
 rtl/ptg_collar.sv
