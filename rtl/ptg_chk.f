@@ -16,6 +16,7 @@ rtl/chk/ptg_exposure_chk.sv
 rtl/chk/ptg_exposure_store_chk.sv
 rtl/chk/ptg_extractor_chk.sv
 rtl/chk/ptg_fifo_chk.sv
+rtl/chk/ptg_find_first_chk.sv
 rtl/chk/ptg_framer_chk.sv
 rtl/chk/ptg_free_list_chk.sv
 rtl/chk/ptg_hold_line_chk.sv

@@ -32,6 +32,7 @@ rtl/chk/ptg_scope_lists_table_chk.sv
 rtl/chk/ptg_scope_lists_chk.sv
 rtl/chk/ptg_scope_lists_walk_chk.sv
 rtl/chk/ptg_kill_chk.sv
+rtl/chk/ptg_find_first_chk.sv
 rtl/chk/ptg_kill_pass_chk.sv
 rtl/chk/ptg_cancel_gen_marks_chk.sv
 rtl/chk/ptg_cancel_gen_visit_chk.sv

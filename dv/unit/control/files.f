@@ -34,5 +34,6 @@ rtl/chk/ptg_parity_log_chk.sv
 rtl/chk/ptg_counters_chk.sv
 rtl/chk/ptg_control_chk.sv
 rtl/chk/ptg_kill_chk.sv
+rtl/chk/ptg_find_first_chk.sv
 rtl/chk/ptg_kill_pass_chk.sv
 dv/unit/control/tb_ptg_control.sv

@@ -11,5 +11,6 @@ rtl/ptg_find_first.sv
 rtl/ptg_kill_pass.sv
 rtl/ptg_kill.sv
 rtl/chk/ptg_kill_chk.sv
+rtl/chk/ptg_find_first_chk.sv
 rtl/chk/ptg_kill_pass_chk.sv
 dv/unit/kill/tb_ptg_kill.sv
