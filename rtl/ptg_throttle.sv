@@ -293,6 +293,8 @@ module ptg_throttle
 
   ptg_table_if account_table ();
 
+  // The store reads only request, write and index. The other fields are tied off all the same,
+  // because the elaboration check fails on any interface field that nothing drives.
   assign account_table.request = table_access.request
       && table_access.table_id == TABLE_ACCOUNT_THROTTLE;
   assign account_table.write = table_access.write;
