@@ -19,6 +19,7 @@ rtl/chk/ptg_extractor_shift_chk.sv
 rtl/chk/ptg_extractor_match_chk.sv
 rtl/chk/ptg_extractor_fields_chk.sv
 rtl/chk/ptg_fifo_chk.sv
+rtl/chk/ptg_find_first_chk.sv
 rtl/chk/ptg_framer_chk.sv
 rtl/chk/ptg_free_list_chk.sv
 rtl/chk/ptg_hold_line_chk.sv
