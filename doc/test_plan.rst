@@ -292,8 +292,8 @@ Rules with tests from the verification of mass cancel and of the state core
 ---------------------------------------------------------------------------
 
 The verification of mass cancel and of the state core adds the tests below, some of them new and
-some extending tests of the list. All of them but ``book_full_size`` were counted in the measured
-run above.
+some extending tests of the list. All of them but ``book_full_size``, ``gate_state_churn`` and
+``gate_state_edges`` were counted in the measured run above. The last two were added after it.
 
 .. list-table:: Rules and tests of the mass-cancel and state-core verification
    :header-rows: 1
@@ -389,3 +389,9 @@ run above.
    * - Host reads of the scope lists at the first two indexes past the table, at its size rounded up to a power of two and 64 above that, and at the largest ``TABLE_INDEX`` answer ``SLVERR``
      - Host interface; Table access
      - ``gate_state_tables``
+   * - Kills of every scope are set and cleared through ``KILL_CONTROL`` while random new orders, cancels, replaces and fills run on all 64 sessions with the report port kept full and the output streams stalled at random. COMMITs with new account and instrument config land in the traffic, each with the copy for the other bank written at once so that it meets the shadow hold, and the host replaces account exposure entries. Every verdict, egress beat, notice, audit record and counter, the kill registers read during the run and ``IRQ_STATUS`` are checked against the model, and the exposure, position, order-store, book-index and scope-list entries are read back after the run
+     - Kill and mass cancel, Control, State and commit order
+     - ``gate_state_churn``
+   * - The same traffic with field and limit values at their edges: quantities of 1, 2^31 and 2^32 - 1, prices near plus and minus 2^62 whose notionals saturate, prices on the collar boundary and one tick beyond it, a zero collar, a ``MAX_QUANTITY`` of 1, ``MAX_NOTIONAL`` at 2^63 - 1 and one below, open limits of 0, 1 and the top of their fields, account exposure written by the host near the top of its 48-bit and 64-bit fields so that the limit sum must not wrap, fills of 0, of the open quantity and of 2^32 - 1, and the last session, account and instrument
+     - Checks, Exposure and position, Open-order book
+     - ``gate_state_edges``

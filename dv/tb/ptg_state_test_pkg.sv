@@ -443,6 +443,19 @@ package ptg_state_test_pkg;
       if (response != RespOkay) ptg_log::error($sformatf("KILL_CONTROL write answered %0d", response));
     endtask
 
+    // commit statistics, the race rule and the exchange's count of every session's egress
+    function void check_exchange_run();
+      $display("reports committed %0d, host state writes %0d, worst wait from ready to commit %0d cycles",
+               sb.reports_committed, sb.host_commits, sb.worst_service_delay);
+      if (model.racy_reports != 0)
+        ptg_log::error($sformatf("%0d reports committed within 32 cycles of their order's insert or replace, the first a %s",
+                                 model.racy_reports, model.racy_first));
+      for (int session = 0; session < NUM_SESSIONS; session++)
+        if (exchange.egress_messages[session] != sb.egress_messages[session])
+          ptg_log::error($sformatf("session %0d: exchange parsed %0d messages, egress counted %0d",
+                                   session, exchange.egress_messages[session], sb.egress_messages[session]));
+    endfunction
+
     task test_state_random(input int messages, input bit with_index, input int sample = 0);
       int sessions = 64;
       int plan[8] = '{40, 14, 14, 4, 3, 3, 20, 2};
@@ -521,15 +534,7 @@ package ptg_state_test_pkg;
       @(posedge vif.clk);
       drain();
       $display("%s", exchange.summary());
-      $display("reports committed %0d, host state writes %0d, worst wait from ready to commit %0d cycles",
-               sb.reports_committed, sb.host_commits, sb.worst_service_delay);
-      if (model.racy_reports != 0)
-        ptg_log::error($sformatf("%0d reports committed within 32 cycles of their order's insert or replace, the first a %s",
-                                 model.racy_reports, model.racy_first));
-      for (int session = 0; session < NUM_SESSIONS; session++)
-        if (exchange.egress_messages[session] != sb.egress_messages[session])
-          ptg_log::error($sformatf("session %0d: exchange parsed %0d messages, egress counted %0d",
-                                   session, exchange.egress_messages[session], sb.egress_messages[session]));
+      check_exchange_run();
       check_counters();
       readback_all(with_index, sample);
     endtask

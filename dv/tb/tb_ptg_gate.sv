@@ -299,6 +299,7 @@ module tb_ptg_gate
   ptg_scoreboard sb;
   ptg_state_tests tests;
   ptg_throttle_tests throttle_tests;
+  ptg_mix_test_pkg::ptg_mix_tests mix_tests;
   ptg_cancel_test_pkg::ptg_cancel_monitor cancel_monitor;
 
   // every port sample of a cycle goes to the scoreboard half a cycle later, in a fixed order
@@ -441,6 +442,9 @@ module tb_ptg_gate
     if (ptg_throttle_tests::owns(test_name)) begin
       throttle_tests = new(tb_if, model, sb, seed);
       tests = throttle_tests;
+    end else if (ptg_mix_test_pkg::ptg_mix_tests::owns(test_name)) begin
+      mix_tests = new(tb_if, model, sb, seed);
+      tests = mix_tests;
     end else if (ptg_cancel_test_pkg::owns(test_name)) begin
       tests = ptg_cancel_test_pkg::create_tests(tb_if, model, sb, seed, cancel_monitor);
     end else begin
