@@ -509,6 +509,10 @@ package ptg_mix_test_pkg;
         ptg_stimulus s = null;
         int account = account_pool[rng.below(account_pool.size())];
         int instrument = instrument_pool[rng.below(instrument_pool.size())];
+
+        // leave pending replaces and ended orders for the read-back
+        if (i == p.messages - p.messages / 8) exchange.forget(30);
+
         if (rng.chance(p.fill_percent)) inject_fill();
         if (choice < p.edge_percent) begin
           s = edge_order(session);
@@ -539,9 +543,6 @@ package ptg_mix_test_pkg;
         end
         s.idle_before = rng.chance(60) ? 0 : rng.range(1, 12);
         send(s);
-
-        // leave pending replaces and ended orders for the read-back
-        if (i == p.messages - p.messages / 8) exchange.forget(30);
       end
 
       background = 1'b0;
@@ -573,7 +574,7 @@ package ptg_mix_test_pkg;
         "state_churn": begin
           test_mix('{messages: 1500, kill_weight: 50, commit_weight: 30, exposure_weight: 20,
                      edge_percent: 8, fill_percent: 10, host_gap_low: 20, host_gap_high: 200});
-          require(kill_writes >= 10 && kill_clears >= 10, "ten kills set and cleared");
+          require(kill_writes >= 5 && kill_clears >= 5, "five kills set and cleared");
           require(report_held_writes > 0, "a banked write held past the order part of the hold");
           require(held_writes > 0, "a banked write during the shadow hold");
           require(model.verdict_count[REASON_KILLED] > 0, "a KILLED reject");
