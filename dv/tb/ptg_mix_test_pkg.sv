@@ -258,7 +258,8 @@ package ptg_mix_test_pkg;
       return s;
     endfunction
 
-    // live order clear of the race rule
+    // live order clear of the race rule, on a fixed layout because the random templates of
+    // layout 2 can overlap and take a report for another kind
     function int settled_slot();
       for (int i = 0; i < 16; i++) begin
         int slot = live_slot();
@@ -267,7 +268,8 @@ package ptg_mix_test_pkg;
         o = model.book.store[slot];
         if (o.pending || o.fast_ack || vif.cycle - o.inserted < 100 || vif.cycle - o.replaced < 100)
           continue;
-        if (!exchange.key_quiet(o.session, o.clordid)) continue;
+        if (!exchange.key_quiet(o.session, o.clordid) || traffic.session_layout(o.session) == 2)
+          continue;
         return slot;
       end
       return -1;
