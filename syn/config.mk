@@ -14,8 +14,20 @@ unit_top_exposure = ptg_exposure
 unit_top_cancel_gen = ptg_cancel_gen
 unit_top_kill = ptg_kill
 
+# PTG_SIZE=reduced builds the whole block at the table sizes of the reduced test build.
+PTG_SIZE ?=
+size_params_reduced = NUM_ACCOUNTS 256 NUM_INSTRUMENTS 1024 NUM_ORDERS 1024 \
+                      NUM_POSITION_BUCKETS 64 NUM_BOOK_BUCKETS 128
+
+ifneq ($(PTG_SIZE),)
+ifeq ($(size_params_$(PTG_SIZE)),)
+$(error unknown size '$(PTG_SIZE)')
+endif
+endif
+
 ifeq ($(PTG_UNIT),)
 export DESIGN_NAME = ptg_gate
+export VERILOG_TOP_PARAMS = $(size_params_$(PTG_SIZE))
 else ifeq ($(unit_top_$(PTG_UNIT)),)
 $(error unknown layout unit '$(PTG_UNIT)')
 else
