@@ -35,9 +35,10 @@ module ptg_fakeram_model #(
     end
   end
 
-  // rd_out is only good after a read, so it turns to noise otherwise
+  // rd_out is only good after a read, so it turns to noise otherwise. The unknown check is a
+  // reduction XOR because Icarus misreads $isunknown of a concatenation.
   always_ff @(posedge clk) begin
-    if (ce_in !== 1'b0 && $isunknown({ce_in, we_in, addr_in})) begin
+    if (ce_in !== 1'b0 && ^{ce_in, we_in, addr_in} === 1'bx) begin
       $error("%m: unknown control at an enabled edge, ce_in=%b we_in=%b addr_in=%h", ce_in, we_in,
              addr_in);
     end
