@@ -257,6 +257,95 @@ sta: flow-setup
 	done
 	@cat $(STA_DIR)/report.txt
 
+# the reduced-size netlist and its gate-level tests, never part of ci
+NETLIST_FLOW = $(ORFS) FLOW_VARIANT=reduced PTG_SIZE=reduced
+NETLIST = $(FLOW_DIR)/results/asap7/$(TOP)/reduced/1_2_yosys.v
+NETLIST_DIR = $(BUILD_DIR)/netlist
+NETLIST_FLAT = $(NETLIST_DIR)/ptg_gate_flat.v
+NETLIST_TEST ?= gate_random_1
+NETLIST_TIMEOUT ?= 14400
+CELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+# The testbench keeps only the packages of the RTL. The free-list fault checker binds into a
+# module that the flattened netlist no longer has, and the netlist takes no parameters.
+NETLIST_WAIVER = $(NETLIST_DIR)/netlist.vlt
+NETLIST_TB_SOURCES = $(NETLIST_WAIVER) $(filter %_pkg.sv,$(call sources,$(RTL_LIST))) \
+	$(NETLIST_FLAT) $(MODEL_LIST) $(filter-out %/ptg_free_list_fault.sv,$(file < dv/tb/files.f))
+
+.PHONY: netlist-test netlist-sim netlist-reset
+
+# The flow does not see a change of syn/config.mk, so its own synthesis results are removed first.
+$(NETLIST): $(call sources,$(RTL_LIST)) syn/config.mk | flow-setup
+	$(NETLIST_FLOW) clean_synth
+	@start=$$(date +%s); $(NETLIST_FLOW) synth && \
+	  echo "netlist: synthesis took $$(( $$(date +%s) - start )) s wall"
+
+# The cells become their Liberty functions and the fakeram macros stay instances.
+$(NETLIST_FLAT): $(NETLIST)
+	$(call require,yosys)
+	mkdir -p $(NETLIST_DIR)
+	@libraries="$$($(NETLIST_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: *//p')"; \
+	test -n "$$libraries" || { echo "error: the flow gave no liberty files" >&2; exit 1; }; \
+	script=""; \
+	for file in $$libraries; do \
+	  test -f $$file || { echo "error: liberty file $$file is missing" >&2; exit 1; }; \
+	  case $$file in \
+	    */fakeram7_*) script="$$script read_liberty -lib $$file;";; \
+	    *) script="$$script read_liberty -ignore_miss_func $$file;";; \
+	  esac; \
+	done; \
+	yosys -q -l $(NETLIST_DIR)/flatten.log -p "$$script read_verilog $(NETLIST); \
+	  hierarchy -check -top $(TOP); flatten; opt_clean; stat; write_verilog -noattr $@.tmp"
+	mv $@.tmp $@
+
+netlist-test:
+	+$(MAKE) -k netlist-sim netlist-reset
+
+# One test of the list on the netlist, with the sizes of its own build, which must be those the
+# netlist was synthesized with.
+netlist-sim: $(NETLIST_FLAT)
+	$(call require,python3)
+	$(call require,verilator)
+	$(call require,ccache)
+	@build="$$(awk -v test=$(NETLIST_TEST) '$$1 == test { print $$2 }' dv/tests/list.txt)"; \
+	test -n "$$build" || { echo "error: test $(NETLIST_TEST) is not in the list" >&2; exit 1; }; \
+	sizes="$$(awk -v build=$$build '$$1 == build { for (i = 4; i <= NF; i++) print $$i }' \
+	  dv/tests/builds.txt | grep '^-G' | sort | xargs)"; \
+	netlist="$$($(NETLIST_FLOW) print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: *//p' | \
+	  xargs -n 2 printf -- '-G%s=%s\n' | sort | xargs)"; \
+	test -n "$$sizes" && test "$$sizes" = "$$netlist" || \
+	  { echo "error: build $$build sizes '$$sizes' differ from the netlist's '$$netlist'" >&2; \
+	    exit 1; }; \
+	printf '`verilator_config\nlint_off -rule PINNOTFOUND -file "*/tb_ptg_gate.sv" %s\n' \
+	  '-match "Parameter not found: *"' > $(NETLIST_WAIVER); \
+	echo "gate_netlist tb_ptg_gate $(subst $(space),$(comma),$(strip $(NETLIST_TB_SOURCES))) \
+	  -DPTG_ASAP7_MACROS $$sizes" > $(NETLIST_DIR)/builds.txt; \
+	awk -v test=$(NETLIST_TEST) '$$1 == test { $$1 = "netlist_" test; $$2 = "gate_netlist"; print }' \
+	  dv/tests/list.txt > $(NETLIST_DIR)/list.txt
+	+@python3 scripts/run_tests.py --build-dir $(NETLIST_DIR)/sim --builds $(NETLIST_DIR)/builds.txt \
+	  --list $(NETLIST_DIR)/list.txt --no-coverage --jobs $(JOBS) --timeout $(NETLIST_TIMEOUT) && \
+	  echo "netlist-sim: PASS $(NETLIST_TEST) on the netlist" || \
+	  { echo "netlist-sim: FAIL $(NETLIST_TEST) on the netlist"; exit 1; }
+
+# reset from X with the cell models of the PDK
+netlist-reset: $(NETLIST)
+	$(call require,iverilog)
+	$(call require,vvp)
+	@test -f $(CELL_MODELS)/empty.v && test -n "$(wildcard $(CELL_MODELS)/*RVT*.v)" || \
+	  { echo "error: no ASAP7 cell models in $(CELL_MODELS)" >&2; exit 1; }
+	mkdir -p $(NETLIST_DIR)/reset
+	iverilog -g2012 -s tb_ptg_gate_reset -o $(NETLIST_DIR)/reset/sim.vvp \
+	  dv/tb/tb_ptg_gate_reset.sv $(NETLIST) $(wildcard $(CELL_MODELS)/*RVT*.v) \
+	  $(CELL_MODELS)/empty.v $(call sources,$(MODEL_LIST)) > $(NETLIST_DIR)/reset/build.log 2>&1 || \
+	  { tail -n 20 $(NETLIST_DIR)/reset/build.log >&2; echo "netlist-reset: FAIL, no build"; exit 1; }
+	@cd $(NETLIST_DIR)/reset && vvp -n sim.vvp > run.log 2>&1; status=$$?; \
+	grep "^FAIL" run.log; grep -v "^FAIL" run.log | tail -n 4; \
+	test $$status -eq 0 && test "$$(grep -v '$$finish called' run.log | tail -n 1)" = "RESET CHECK PASSED" && \
+	  echo "netlist-reset: PASS" || { echo "netlist-reset: FAIL, log in $(NETLIST_DIR)/reset/run.log"; exit 1; }
+
 clean:
 	@test -n "$(BUILD_DIR)" && test "$(abspath $(BUILD_DIR))" != / || \
 	  { echo "error: refusing to remove BUILD_DIR=$(BUILD_DIR)" >&2; exit 1; }
