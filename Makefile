@@ -298,11 +298,11 @@ $(NETLIST_FLAT): $(NETLIST)
 	  esac; \
 	done; \
 	yosys -q -l $(NETLIST_DIR)/flatten.log -p "$$script read_verilog $(NETLIST); \
-	  hierarchy -check -top $(TOP); flatten; opt_clean; stat; write_verilog -noattr $@.tmp"
+	  hierarchy -check -top $(TOP); flatten -noscopeinfo; opt_clean; stat; write_verilog -noattr $@.tmp"
 	mv $@.tmp $@
 
 netlist-test:
-	+$(MAKE) -k netlist-sim netlist-reset
+	+$(MAKE) -k netlist-reset netlist-sim
 
 # One test of the list on the netlist, with the sizes of its own build, which must be those the
 # netlist was synthesized with.

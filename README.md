@@ -139,6 +139,24 @@ UNIT=<unit>` times that netlist as `make sta` does, and `make pnr UNIT=<unit>` l
 (`BUILD_DIR/flow` by default) and refuses to run inside the repository, so `FLOW_DIR` or
 `BUILD_DIR` must name a folder elsewhere.
 
+`make netlist-test` checks the synthesized netlist of the whole block at the table sizes of the
+`gate_reduced` test build, outside CI. It runs the synthesis with `PTG_SIZE=reduced` when that
+netlist is missing or older than the RTL or `syn/config.mk`, and then the two checks below, each
+of which ends in a PASS or FAIL line. The target fails when either check fails or a tool or file is
+missing.
+
+| Target | Check |
+| --- | --- |
+| `make netlist-sim` | Yosys replaces every standard cell of the netlist by its Liberty function and flattens it, with the fakeram macros kept as instances. The top-level testbench is built with Verilator against that netlist and the macro models in `dv/models/`, with the sizes of the test's own build, which must equal those of the netlist. It runs `gate_random_1` (`NETLIST_TEST` selects another test of the list) with its normal checks against the reference model. |
+| `make netlist-reset` | Icarus runs the netlist with the ASAP7 RVT cell models and the same macro models, with every flop X at the start and every input idle. `rst_n` is low for one clock edge, because the specification sets no minimum length. Every ready and valid output and `irq` must be low in reset and known in each of the 2,368 cycles after it, which cover the init sweep. |
+
+The bound checkers and cover modules are left out of the netlist build, because the modules they
+bind into are flattened away. For the same reason the tests that reach into the RTL hierarchy (the
+parity flips of the mass-cancel tests and the free-list fault of `gate_free_list_parity`) cannot
+run on the netlist. Both checks run without delays, so they cover the logic that synthesis
+produced and its reset from X, not its timing. The macro models start with random contents rather
+than X, and the Verilator run has no X at all.
+
 ## Measured results
 
 | Result | Target | Figure | Measured by |
