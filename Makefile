@@ -343,6 +343,7 @@ netlist-reset: $(NETLIST)
 	  { tail -n 20 $(NETLIST_DIR)/reset/build.log >&2; echo "netlist-reset: FAIL, no build"; exit 1; }
 	@cd $(NETLIST_DIR)/reset && vvp -n sim.vvp > run.log 2>&1; status=$$?; \
 	grep "^FAIL" run.log; grep -v "^FAIL" run.log | tail -n 4; \
+	echo "netlist-reset: $$(grep -c '^ERROR' run.log) errors of the macro models, listed in run.log"; \
 	test $$status -eq 0 && test "$$(grep -v '$$finish called' run.log | tail -n 1)" = "RESET CHECK PASSED" && \
 	  echo "netlist-reset: PASS" || { echo "netlist-reset: FAIL, log in $(NETLIST_DIR)/reset/run.log"; exit 1; }
 

@@ -333,7 +333,15 @@ insertion of the flops that drive these inputs in the block) has not been made.
   repeated since the kill unit was split. The kill unit alone meets the clock with +547.8 ps after
   synthesis (see Area per unit), but the whole block has not been timed with it. The area table
   per unit comes from an older RTL. Only the units in the layout table have been laid out (see
-  Layout per unit), and the netlist test has not been run.
+  Layout per unit).
+- `make netlist-test` has not completed a run. Its synthesis of the reduced-size block (929,970
+  cells, 126,002 flops and 85 macros) took 5,321 s wall on one shared core, 2,666 s of it in ABC.
+  The gate-level run of `gate_random_1` (`make netlist-sim`) has not been built or run yet.
+- In the reset check from X (`make netlist-reset`), 65 of the 85 macros see unknown `ce_in`,
+  `we_in` and `addr_in` at the first clock edge after a reset of one edge, in the book, the
+  lookup tables and the scope lists. The registered input stage of these RAM wrappers has no
+  reset, so it loads unknown values at the reset edge. The init sweep writes every entry
+  afterwards. Longer resets have not been run.
 - A unit laid out alone takes its inputs from ports with the block's 60 ps minimum input delay,
   while the propagated clock reaches its flops about 290 ps after the clock port. The flow
   therefore puts hold buffers on almost every input (4,490 in the checks unit), which the unit
