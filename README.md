@@ -341,11 +341,12 @@ insertion of the flops that drive these inputs in the block) has not been made.
   cells, 126,002 flops and 85 macros) took 5,321 s wall on one shared core, 2,666 s of it in ABC,
   and its reset check passed. The gate-level run of `gate_random_1` (`make netlist-sim`) has not
   been built or run yet.
-- In the reset check from X (`make netlist-reset`), 65 of the 85 macros see unknown `ce_in`,
-  `we_in` and `addr_in` at the first clock edge after a reset of one edge, in the book, the
-  lookup tables and the scope lists. The registered input stage of these RAM wrappers has no
-  reset, so it loads unknown values at the reset edge. The init sweep writes every entry
-  afterwards. Longer resets have not been run.
+- The reset check from X (`make netlist-reset`) passed on the netlist of the RTL before the enables
+  of the RAM wrapper's input stage were given a reset. In that run 65 of the 85 macros saw unknown
+  `ce_in`, `we_in` and `addr_in` at the first clock edge after a reset of one edge, in the book,
+  the lookup tables and the scope lists, so a macro could have written an unknown entry there. The
+  wrapper now resets those enables (tested in simulation by the RAM, lookup, book, lists and gate
+  reset tests), and the reset check has not been run on the netlist of that RTL.
 - A unit laid out alone takes its inputs from ports with the block's 60 ps minimum input delay,
   while the propagated clock reaches its flops about 290 ps after the clock port. The flow
   therefore puts hold buffers on almost every input (4,490 in the checks unit), which the unit
