@@ -283,8 +283,9 @@ and the one `syn/constraint.sdc`. The top of `syn/config.mk` lists the units wit
 any top parameters and, where it differs from 30%, the core utilization. The unit's interface
 ports stay ports of the layout (slang `--allow-toplevel-iface-ports`) and get the block's port
 budgets: inputs arrive 60 ps to 640 ps after the clock edge, and outputs are held 0 ps and must
-arrive 640 ps before the next edge, at a 2,560 ps clock. The SDC has no timing exception. A unit
-past about 40,000 cells alone is laid out at reduced table sizes.
+arrive 640 ps before the next edge, at a 2,560 ps clock. The SDC has no timing exception. The kill
+unit (152,250 cells alone at default sizes) and the lookup (232 macros) are laid out at the
+reduced sizes of the gate tests, which `syn/config.mk` gives as their top parameters.
 
 At the end of the run `scripts/pnr_report.py` reads the final reports: worst setup and hold slack
 at the slow (WC) and fast (BC) corners after extraction, unrouted nets and the detailed router's
@@ -293,22 +294,34 @@ unrouted net or a router violation.
 
 | Unit | Sizes | Cells | Macros | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted nets | Router DRC | Wall time | Result |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `checks` | default | 29,827 | 0 | 30% target | | | | | | | | detailed routing not finished, see below |
+| `verdict` | default | 2,514 | 0 | 40.1% | +886.0 ps | +17.5 ps | +1,100.4 ps | +32.2 ps | 0 | 0 | 3,057 s | passed |
+| `checks` | default | 29,278 | 0 | 33% after global routing | +412.2 ps after global routing | 0 violations after global routing | | | | | | detailed routing stopped, see below |
 
 Cells are counted after synthesis of the unit alone, and utilization is that of the final layout
-(cells, hold buffers and macros over the core area). Wall times are taken with 3 flow threads on a
-shared 8-core machine. Every row is measured by `make pnr UNIT=<unit> JOBS=3`.
+(cells, hold buffers and macros over the core area). Wall times are taken on a shared 8-core
+machine with one flow thread (`make pnr UNIT=<unit> JOBS=1`), and every row is measured by `make
+pnr UNIT=<unit>`.
 
-The first run of the checks unit had not finished detailed routing after two hours (synthesis,
-placement, clock tree and global routing took about 80 minutes, of which pin access took 25). After
-global routing its worst setup slack at WC was -3.7 ps, with 0 hold violations, on the negation of
-the account's maximum notional: from the input `config_in.account` (640 ps input delay) through 28
-OR-dominated gates and 16 buffers to `config_max_notional_negated[62]`. Fifteen of those buffers
-are hold buffers, added because of the 60 ps minimum input delay (see Known issues), and they cost
-492 ps. The hold line, verdict, lookup, exposure, walker (`cancel_gen`) and kill units are listed in
-`syn/config.mk` but have not been laid out, and the other units are not listed yet. The fix that
-the checks path needs (a shallower negation in the RTL, or input budgets that model the clock
-insertion of the flops that drive these inputs in the block) has not been made.
+Hold repair of a unit laid out alone needs more buffers than the flow allows by default, because
+every input arrives 60 ps after the clock port while the propagated clock reaches the flops about
+290 ps later. The verdict unit stopped at the clock tree step with 729 hold buffers, the default
+cap, and 360 endpoints still failing, so `syn/hold_repair.tcl` lifts the cap for the clock tree and
+global routing steps. The constraints are unchanged.
+
+The first run of the checks unit had not finished detailed routing after two hours. After global
+routing its worst setup slack at WC was -3.7 ps, on the negation of the account's maximum notional
+from the input `config_in.account` (640 ps input delay) through 28 OR-dominated gates and 16
+buffers, fifteen of them hold buffers that cost 492 ps (see Known issues). The RTL now negates the
+limit one stage later, from a register. In the second run the worst setup slack after global
+routing was +412.2 ps with no hold violation, and detailed routing was stopped twice by the
+machine running out of memory (about 9.5 GB for the router, beside a full-size synthesis, two CI
+runs and another layout), in its second iteration with 3,324 violations left and falling. Both
+runs are the two attempts, so the checks unit is listed with that figure in the known issues.
+
+The hold line, the kill unit at 256 accounts (29,306 cells) and the lookup at 256 accounts and
+1,024 instruments are started or listed in `syn/config.mk` but have no finished run. The exposure
+and walker (`cancel_gen`) units are listed and have not been laid out. The other top-level units
+are not listed yet.
 
 ## Known issues
 
@@ -332,11 +345,12 @@ insertion of the flops that drive these inputs in the block) has not been made.
   48-byte message in 13 cycles at full load), and a cancel image of 57 bytes or more holds
   released messages back until the pass ends, as the specification states.
 - Timing of the whole block is measured after synthesis only, without placement, wire delay or a
-  clock tree, and the full-size run (`make synth`, `make sta`, about three hours) has not been
-  repeated since the kill unit was split. The kill unit alone meets the clock with +547.8 ps after
-  synthesis (see Area per unit), but the whole block has not been timed with it. The area table
-  per unit comes from an older RTL. Only the units in the layout table have been laid out (see
-  Layout per unit).
+  clock tree (`make synth`, `make sta`, about three hours, see Measured results). The area table
+  per unit comes from an older RTL. Only the units in the layout table have been laid out, and
+  only the verdict unit has passed (see Layout per unit).
+- The checks unit has not finished a layout after two attempts. Its best figure is the second
+  run's +412.2 ps worst setup slack at WC after global routing, with no hold violation, and its
+  detailed routing was stopped twice when the machine ran out of memory (`make pnr UNIT=checks`).
 - `make netlist-test` has not completed a run. Its synthesis of the reduced-size block (929,970
   cells, 126,002 flops and 85 macros) took 5,321 s wall on one shared core, 2,666 s of it in ABC,
   and its reset check passed. The gate-level run of `gate_random_1` (`make netlist-sim`) has not
@@ -351,7 +365,8 @@ insertion of the flops that drive these inputs in the block) has not been made.
   while the propagated clock reaches its flops about 290 ps after the clock port. The flow
   therefore puts hold buffers on almost every input (4,490 in the checks unit), which the unit
   would not need in the block, where these paths start at flops on the same clock tree. On the
-  worst setup path of the checks unit they add 492 ps (`make pnr UNIT=checks`).
+  worst setup path of the checks unit they added 492 ps in its first run (`make pnr UNIT=checks`),
+  and on small units the flow's default cap on hold buffers is lifted (see Layout per unit).
 - The template and session read selects that the extractors drive into the table access are single
   wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack (`make
   synth`, `make sta`), but placement may change that.
