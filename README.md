@@ -319,7 +319,7 @@ runs and another layout), in its second iteration with 3,324 violations left and
 runs are the two attempts, so the checks unit is listed with that figure in the known issues.
 
 The kill unit at 256 accounts (29,306 cells) reached +203.8 ps worst setup slack at WC after
-global routing, with no hold violation. Its detailed routing and that of the hold line (13,051
+global routing, with no hold violation. Its detailed routing and that of the hold line (13,401
 cells) were stopped unfinished, so that the CI runs had the machine, and neither counts as an
 attempt. The lookup at 256 accounts and 1,024 instruments, the exposure and the walker
 (`cancel_gen`) units are listed in `syn/config.mk` and have not been laid out, and the other
