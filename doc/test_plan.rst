@@ -229,7 +229,7 @@ Rules and cover points
 Results
 -------
 
-.. list-table:: Coverage of the CI list, measured by the coverage report (``scripts/coverage.py``)
+.. list-table:: Coverage of the CI list, measured by ``make ci`` (its coverage phase, ``make coverage-report``)
    :header-rows: 1
 
    * - Measure
@@ -237,25 +237,21 @@ Results
      - Figure
    * - Line coverage of the block
      - 90%
-     - 99.9% (906 of 907 points, 11 points excluded)
+     - 100.0% (908 of 908 points, 11 lines excluded)
    * - Branch coverage of the block
      - 90%
-     - 99.9% (1,333 of 1,334 points, 2 points excluded)
+     - 99.9% (1,329 of 1,330 points, the branches of 1 line excluded)
    * - Units under 90% of lines or branches
      - none named
-     - none, the lowest are ``ptg_scope_lists.sv`` at 96.9% of lines and ``ptg_cancel_builder.sv``
-       at 97.8% of branches
+     - none, the lowest is ``ptg_cancel_builder.sv`` at 97.8% of branches
    * - Cover points of this plan
      - all hit
      - 84 of 84 hit
 
-The figures merge a full instrumented ``make test`` of the list without its four newest tests with
-a run, in a second build folder given with ``--also``, of those four (``gate_report_host_wait``,
-``gate_parity_together``, ``gate_cancel_head_parity`` and ``gate_cancel_long_stall``), of
-``gate_state_tables``, whose scope-list reads were extended, and of ``gate_cancel_list_parity`` and
-``gate_cancel_egress``. 141 tests were merged.
-``book_full_size`` failed in the full run with no output in its log, and ``cancel_gen_scan_scope``
-is a known issue, so neither was counted.
+The figures are those of the two-core ``.ci/run`` given in the README, which merged 144 tests.
+``cancel_gen_scan_scope`` is a known issue, so it was not counted. That run had the two newest
+state tests and the scope-list reads past the table, and it was of the RTL before the reset of the
+RAM wrapper's input-stage enables.
 
 
 Rules checked without a cover point

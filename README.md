@@ -174,10 +174,10 @@ than X, and the Verilator run has no X at all.
 | Cancel interval of the walker alone, the builder taking cancel k at the first + 8k and the order store free two cycles in six: 64 sessions of one order, one order in each session under one account, session, account and global passes over a full book of 4,096 orders, a global pass that meets a bad session head and goes on as a scan, and a global scan after a list parity error | one cancel every 8 cycles | 8.00 cycles mean and 8 longest in every shape, no cancel later than the first + 8k | `make test` (`cancel_gen_shapes`) |
 | Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +445.1 ps, 0 of 204,937 endpoints failing, on the RTL before the kill unit was split and its pass choice changed. The worst path is the 64-bit negation of the account's maximum notional in the checks unit | `make synth`, `make sta` |
 | Control outputs of the reduced-size netlist after a reset of one edge from X, idle inputs, ASAP7 RVT cell models, RTL before the reset of the RAM wrapper's input stage | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it, `s_order_tready` first high 2,052 cycles after reset. Synthesis 5,321 s, Icarus build 200 s and run 1,240 s wall on one shared core | `make netlist-reset` |
-| Line coverage of the RTL units, whole block | 90% | 99.9%, 907 of 908 points (13 line and branch points left out with reasons), merged over the 142 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
+| Line coverage of the RTL units, whole block | 90% | 100.0%, 908 of 908 points (11 lines and the branches of 1 line left out with reasons), merged over the 144 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
 | Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,329 of 1,330 points, same run | `make ci` (coverage phase) |
 | Cover points of the test plan hit | all | 84 of 84, same run | `make ci` (coverage phase) |
-| Formal proofs at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in Formal Proofs, Proofs) | every proof passes | 9 of 9 pass, the longest (sequencer, pdr) in 184 s on two cores | `make formal` (static phase of `make ci`) |
+| Formal proofs at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in Formal Proofs, Proofs) | every proof passes | 9 of 9 pass, the longest (sequencer, pdr) in 79 s on two cores | `make formal` (static phase of `make ci`) |
 | Planted RTL faults caught | all must-kill rows | 51 of 51 must-kill rows killed. The table holds 54 rows, 27 in control logic: 51 must-kill, m021 waived (it survives `book_1`, see Known issues) and m025 and m042 proved equivalent | `make mutants` (mutation phase of `make ci`), `make mutants-equiv` |
 
 The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
@@ -200,32 +200,36 @@ Review at the egress.
 ### CI time
 
 `.ci/run` on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1 bash .ci/run`),
-took 69.4 minutes (4,165 s wall) and passed: 9 of 9 proofs, 51 of 51 must-kill mutants killed,
-142 tests passed and 0 failed, and the coverage report passed. The aim is under 60 minutes, and
-the CI limit is 120 minutes (see Known issues).
+took 82.1 minutes (4,927 s wall) on the test list as it stands and passed: 9 of 9 proofs, 51 of 51
+must-kill mutants killed, 144 tests passed and 0 failed, and the coverage report passed. The
+other six cores of the machine ran a full-size synthesis, two layouts and a second CI run at the
+same time, and in its first hour other test builds shared its two cores. The best figure so far is
+69.4 minutes (4,165 s wall, 8,273 CPU seconds), measured the same way on a quieter machine with
+two tests fewer. The aim is under 60 minutes, and the CI limit is 120 minutes (see Known issues).
+CPU seconds are user time.
 
 | Phase | Wall (s) | CPU (s) |
 | --- | ---: | ---: |
-| static (lint, elab, formal) | 527 | 523 |
-| mutants | 1,905 | 1,893 |
-| test | 4,160 | 5,853 |
+| static (lint, elab, formal) | 451 | 435 |
+| mutants | 2,100 | 1,804 |
+| test | 4,921 | 6,459 |
 | coverage | 5 | 5 |
-| all, side by side on two cores | 4,165 | 8,273 |
+| all, side by side on two cores | 4,926 | 8,702 |
 
 | Longest builds | CPU (s) | Longest runs | CPU (s) |
 | --- | ---: | --- | ---: |
-| `gate_default` | 826 | `gate_book_full` | 121 |
-| `gate_reduced` | 783 | `gate_live_count_wrap` | 114 |
-| `gate_minimal` | 704 | `gate_ratio_saturation` | 95 |
-| `control_off` | 246 | `gate_cancel_rate` | 95 |
-| `book_default` | 110 | `gate_throttle_random_default` | 83 |
+| `gate_default` | 954 | `gate_book_full` | 159 |
+| `gate_reduced` | 905 | `gate_live_count_wrap` | 154 |
+| `gate_minimal` | 855 | `gate_cancel_requests` | 109 |
+| `control_off` | 322 | `gate_ratio_saturation` | 104 |
+| `book` | 133 | `gate_cancel_rate` | 104 |
 
 The builds of `control` and of most unit testbenches are shared with the mutation baseline
 through ccache, so they cost little in the test phase. The same run on all eight cores of this
-machine, of the final commit and with a layout run on three of the cores beside it, took 20.6
-minutes (1,235 s wall, 8,079 CPU seconds: static 439, mutants 2,045, test 5,591, coverage 4) and
-passed with the same results. The two-core run was of the code before the last change to the test
-runner's schedule, which changes only the order of builds whose new tests have no time yet.
+machine, with a layout run on three of the cores beside it, took 20.6 minutes (1,235 s wall, 8,079
+CPU seconds: static 439, mutants 2,045, test 5,591, coverage 4) and passed, on the list before the
+two newest state tests. The two-core run was of the RTL before the reset of the RAM wrapper's
+input-stage enables, a change that adds no build or test.
 
 ### Area per unit
 
@@ -372,11 +376,11 @@ top-level units are not listed yet.
 - The template and session read selects that the extractors drive into the table access are single
   wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack (`make
   synth`, `make sta`), but placement may change that.
-- `.ci/run` pinned to two cores takes 69.4 minutes and 8,273 CPU seconds (see CI time), past the
-  60 minutes aimed at, though inside the 120 minutes a CI run may take. This is the best figure
-  after two attempts. The code before ccache and the book testbench rework took 2 hours 43 minutes
+- `.ci/run` pinned to two cores takes 69.4 minutes and 8,273 CPU seconds at best (see CI time), and
+  82.1 minutes on the current list on a loaded machine, past the 60 minutes aimed at, though inside
+  the 120 minutes a CI run may take. The 69.4 minutes are the best figure after two attempts. The code before ccache and the book testbench rework took 2 hours 43 minutes
   on two cores and failed, with `book_full_size` past its time-out. The three top-level builds
-  take 2,313 CPU seconds, gcc on about 47 MB of C++ each, and the top-level runs most of the rest.
+  take 2,714 CPU seconds, gcc on about 47 MB of C++ each, and the top-level runs most of the rest.
   C++ optimization below -O1 makes the runs several times slower, so it does not pay. The unit
   testbenches of the units that are not among the hardest have not been folded into top-level
   tests, because their mutant rows would then need top-level builds and runs.
