@@ -250,8 +250,7 @@ Results
 
 The figures are those of the two-core ``.ci/run`` given in the README, which merged 144 tests.
 ``cancel_gen_scan_scope`` is a known issue, so it was not counted. That run had the two newest
-state tests and the scope-list reads past the table, and it was of the RTL before the reset of the
-RAM wrapper's input-stage enables.
+state tests and the scope-list reads past the table.
 
 
 Rules checked without a cover point

@@ -173,7 +173,7 @@ than X, and the Verilator run has no X at all.
 | Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of the walker alone, the builder taking cancel k at the first + 8k and the order store free two cycles in six: 64 sessions of one order, one order in each session under one account, session, account and global passes over a full book of 4,096 orders, a global pass that meets a bad session head and goes on as a scan, and a global scan after a list parity error | one cancel every 8 cycles | 8.00 cycles mean and 8 longest in every shape, no cancel later than the first + 8k | `make test` (`cancel_gen_shapes`) |
 | Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +445.1 ps, 0 of 204,937 endpoints failing, on the RTL before the kill unit was split and its pass choice changed. The worst path is the 64-bit negation of the account's maximum notional in the checks unit | `make synth`, `make sta` |
-| Control outputs of the reduced-size netlist after a reset of one edge from X, idle inputs, ASAP7 RVT cell models, RTL before the reset of the RAM wrapper's input stage | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it, `s_order_tready` first high 2,052 cycles after reset. Synthesis 5,321 s, Icarus build 200 s and run 1,240 s wall on one shared core | `make netlist-reset` |
+| Control outputs of the reduced-size netlist after a reset of one edge from X, idle inputs, ASAP7 RVT cell models | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it, `s_order_tready` first high 2,052 cycles after reset. Synthesis 5,321 s, Icarus build 200 s and run 1,240 s wall on one shared core | `make netlist-reset` |
 | Line coverage of the RTL units, whole block | 90% | 100.0%, 908 of 908 points (11 lines and the branches of 1 line left out with reasons), merged over the 144 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
 | Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,329 of 1,330 points, same run | `make ci` (coverage phase) |
 | Cover points of the test plan hit | all | 84 of 84, same run | `make ci` (coverage phase) |
@@ -228,8 +228,7 @@ The builds of `control` and of most unit testbenches are shared with the mutatio
 through ccache, so they cost little in the test phase. The same run on all eight cores of this
 machine, with a layout run on three of the cores beside it, took 20.6 minutes (1,235 s wall, 8,079
 CPU seconds: static 439, mutants 2,045, test 5,591, coverage 4) and passed, on the list before the
-two newest state tests. The two-core run was of the RTL before the reset of the RAM wrapper's
-input-stage enables, a change that adds no build or test.
+two newest state tests.
 
 ### Area per unit
 
@@ -361,12 +360,14 @@ top-level units are not listed yet.
   cells, 126,002 flops and 85 macros) took 5,321 s wall on one shared core, 2,666 s of it in ABC,
   and its reset check passed. The gate-level run of `gate_random_1` (`make netlist-sim`) has not
   been built or run yet.
-- The reset check from X (`make netlist-reset`) passed on the netlist of the RTL before the enables
-  of the RAM wrapper's input stage were given a reset. In that run 65 of the 85 macros saw unknown
-  `ce_in`, `we_in` and `addr_in` at the first clock edge after a reset of one edge, in the book,
-  the lookup tables and the scope lists, so a macro could have written an unknown entry there. The
-  wrapper now resets those enables (tested in simulation by the RAM, lookup, book, lists and gate
-  reset tests), and the reset check has not been run on the netlist of that RTL.
+- In the reset check from X (`make netlist-reset`), 65 of the 85 macros see unknown `ce_in`,
+  `we_in` and `addr_in` at the first clock edge after a reset of one edge, in the book, the
+  lookup tables and the scope lists, so a macro could write an unknown entry there before the init
+  sweep rewrites every entry. The registered input stage of the RAM wrapper has no reset. A reset
+  of those enables passed the RAM, lookup, book, lists, walker and gate reset tests and the
+  free-list proof, but it changed the random stimulus of `book_full_size` (the wrapper's
+  simulation noise and the testbenches draw from one generator), which then missed a case the
+  testbench requires, so it is not in the RTL yet. Longer resets have not been run.
 - A unit laid out alone takes its inputs from ports with the block's 60 ps minimum input delay,
   while the propagated clock reaches its flops about 290 ps after the clock port. The flow
   therefore puts hold buffers on almost every input (4,490 in the checks unit), which the unit
