@@ -131,12 +131,10 @@ module ptg_parity_log
   end
 
   // count and log
-  logic parity_logged;
 
   // An event that meets a log clear is logged after it, so a clear never drops an event that
   // software could not have read.
   assign first_unlogged = first_valid_q && (!log_valid || log_write);
-  assign parity_logged  = first_unlogged;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -153,7 +151,7 @@ module ptg_parity_log
       log_valid <= 1'b0;
       log_table <= TABLE_ORDER_TEMPLATE;
       log_index <= '0;
-    end else if (parity_logged) begin
+    end else if (first_unlogged) begin
       log_valid <= 1'b1;
       log_table <= first_table_q;
       log_index <= first_index_q;
