@@ -14,14 +14,18 @@ unit_top_exposure = ptg_exposure
 unit_top_cancel_gen = ptg_cancel_gen
 unit_top_kill = ptg_kill
 
-# units too large to lay out alone at default sizes take the reduced sizes of the gate tests
-unit_params_kill = NUM_ACCOUNTS 256
-unit_params_lookup = NUM_ACCOUNTS 256 NUM_INSTRUMENTS 1024
+# table sizes of the reduced test build
+reduced_accounts = 256
+reduced_instruments = 1024
 
-# PTG_SIZE=reduced builds the whole block at the table sizes of the reduced test build.
+# units too large to lay out alone at default sizes take the reduced sizes
+unit_params_kill = NUM_ACCOUNTS $(reduced_accounts)
+unit_params_lookup = NUM_ACCOUNTS $(reduced_accounts) NUM_INSTRUMENTS $(reduced_instruments)
+
+# PTG_SIZE=reduced builds the whole block at the reduced sizes.
 PTG_SIZE ?=
-size_params_reduced = NUM_ACCOUNTS 256 NUM_INSTRUMENTS 1024 NUM_ORDERS 1024 \
-                      NUM_POSITION_BUCKETS 64 NUM_BOOK_BUCKETS 128
+size_params_reduced = NUM_ACCOUNTS $(reduced_accounts) NUM_INSTRUMENTS $(reduced_instruments) \
+                      NUM_ORDERS 1024 NUM_POSITION_BUCKETS 64 NUM_BOOK_BUCKETS 128
 
 ifneq ($(PTG_SIZE),)
 ifeq ($(size_params_$(PTG_SIZE)),)
