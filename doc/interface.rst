@@ -1040,7 +1040,7 @@ or an index out of range, or before the init sweep ends, has no effect and answe
        log2 instruments, [28:24] log2 orders
    * - 0x010
      - ``CONTROL``
-     - RW
+     - WO
      - [0] ``COUNTER_CLEAR``, writing 1 clears every counter, reads 0
    * - 0x014
      - ``STATUS``
