@@ -84,8 +84,8 @@ known issues of the README.
      - A pass starts no earlier than w + 36 and only once every message with c0 <= w + 3 has left
        the egress.
      - ``gate_cancel_window`` (in-scope orders at c0 = w - 26 to w + 6 around the kill write, each
-       released one cancelled exactly once after it has left the egress), the kill start-rule
-       assertions and the walker unit tests.
+       released one cancelled exactly once after it has left the egress), the kill unit tests
+       (every pass offer checked against a model of the start rule) and the walker unit tests.
    * - DR8
      - Two replaces of one order 6 cycles apart. The second overwrites the pending values and
        releases a decrease at send, and the gate under-reserves from then on.
@@ -356,7 +356,8 @@ known issues of the README list the cases that limit the block (T8 here and W4 b
      - Read literally, the drain waits for rejected messages to leave the egress.
      - low
      - The drain counts messages that left the egress or were dropped as rejected.
-     - Kill start-rule assertions, ``gate_cancel_window``.
+     - Egress unit tests (the drain strobe of every released and rejected message checked
+       against the model), ``gate_cancel_window``.
    * - T12
      - The first cycle in which ``KILL_STATUS`` shows a pending pass is not given.
      - low
