@@ -496,8 +496,10 @@ same form. They change no rule of the specification.
        queue compares are registered a cycle earlier and corrected for the head release and the
        push of that cycle. The unit is split into the kill state and the pass requests.
      - ``kill_1``, ``kill_2``, ``kill_default`` (releases and takes racing a search),
-       ``gate_cancel_kill_stream``, ``gate_cancel_release_race``, ``make synth-unit UNIT=kill``
-       (run as ``UNIT=ptg_kill`` before the layout unit table named the units).
+       ``gate_cancel_kill_stream``, ``gate_cancel_release_race``, and the kill unit synthesized
+       alone at default sizes by ``make synth-unit`` and ``make sta-unit`` (run as
+       ``UNIT=ptg_kill`` before the flow's unit table named the units, which now gives ``kill``
+       the reduced sizes).
    * - F4
      - The coverage exclusions are keyed by line number, so an edit above an excluded line moves
        the exclusion onto a real line without notice.
