@@ -284,17 +284,13 @@ list. It is not excluded and stays in the figures above.
 
 The host read of the scope lists at an index past the table is reached only by the unit tests of
 the lists (``lists_1``, ``lists_2``, ``lists_default``), because the table access answers such a
-read with ``SLVERR`` and never passes it to the lists. The figures above were measured before that
-case was added to the unit testbench, so they still count lines 154 and 155 of
-``ptg_scope_lists.sv`` as not reached.
+read with ``SLVERR`` and never passes it to the lists. The figures above include those reads.
 
 Rules with tests from the verification of mass cancel and of the state core
 ---------------------------------------------------------------------------
 
 The verification of mass cancel and of the state core adds the tests below, some of them new and
-some extending tests of the list. All of them but ``book_full_size``, ``gate_state_churn`` and
-``gate_state_edges`` were counted in the measured run above, the lists unit tests without their
-reads past the table. Those reads and the last two tests were added after it.
+some extending tests of the list. All of them were counted in the measured run above.
 
 .. list-table:: Rules and tests of the mass-cancel and state-core verification
    :header-rows: 1
