@@ -56,18 +56,19 @@ Built and tested:
   order-to-fill ratio window with fill credits, `SESSION_THROTTLE`, `ACCOUNT_THROTTLE` and `RATIO`,
   all in the commit window with forwarding, and the throttle tables 10 and 11, which the host reads
   and writes.
-- Mass cancel: a request queue that releases every pass request and kill set in write order by
-  the drain rule, never later than 31 cycles after it is due; one pending-pass bit per scope, with
-  a second pass only for a request released after the scope's pass was taken; a walker that
-  follows the session and account lists of live orders at one next-link read per visit, with the
-  next session head prefetched, and counts a kill only once the write that set it is released, so
-  a cancel never leaves ahead of its order; parity checks on every order-store entry and
-  cancelled-slot mark the walker reads; a scan of the order store after a list parity error; a
-  cancel builder that fills each layout's cancel image from its cancel template; cancel insertion
-  at the egress with cancel k of a pass due at the pass start + 8k; audit records of generated
-  cancels, `CANCELS_GENERATED`, the pass bits of `KILL_STATUS` and `IRQ_STATUS.PASS_DONE`. While
-  cancels flow, the ingress leaves room for their audit records, so a pass keeps its rate at full
-  load.
+- Mass cancel: a request queue of 32 places that releases every pass request and kill set in write
+  order by the drain rule, never later than 31 cycles after it is due, and an overflow set,
+  released with its newest request, for the requests that find the queue full; one pending-pass
+  bit per scope, with a second pass only for a request released after the scope's pass was taken;
+  a walker that follows the session and account lists of live orders at one next-link read per
+  visit, with the next session head prefetched, and counts a kill only once the write that set it
+  is released, so a cancel never leaves ahead of its order; parity checks on every order-store
+  entry and cancelled-slot mark the walker reads; a scan of the order store after a list parity
+  error; a cancel builder that fills each layout's cancel image from its cancel template; cancel
+  insertion at the egress with cancel k of a pass due at the pass start + 8k; audit records of
+  generated cancels, `CANCELS_GENERATED`, the pass bits of `KILL_STATUS` and
+  `IRQ_STATUS.PASS_DONE`. While cancels flow, the ingress leaves room for their audit records, so
+  a pass keeps its rate at full load.
 - Verdict merge of the stateless and state checks with a fixed reason priority and one selection
   of the logged parity event shared with the sequencer, release or drop at the hold-line output,
   an egress FIFO bypassed when empty, reject notices and audit records.
