@@ -208,7 +208,7 @@ failing cases and fixed in the plan.
      - The compare is formed by the sign of a carry-save difference beside the subtract, and the
        candidate side is computed a cycle earlier, so C0 only selects.
      - ``make synth`` and ``make sta`` (no failing endpoint after synthesis, without placement,
-       on the RTL before the extractor split, see the known issues).
+       on the RTL before the extractor split, see Ortona-PTR, Known issues).
    * - S6
      - A host write with injected parity is forwarded to an order 2 cycles later without its parity
        error, and a repairing write leaves a stale one.
@@ -264,8 +264,9 @@ Review of the throttle and mass-cancel rules
 
 The rules for throttles, the ratio window, mass cancel and the report-side shadow hold were
 reviewed in the same way after they were written. The faults below were shown with failing cases.
-Where the fix column names no change, the specification states the behaviour as it stands, and the
-known issues of the README list the cases that limit the block (T8 here and W4 below).
+Where the fix column names no change, the specification states the behaviour as it stands, and
+the Known issues section of Ortona-PTR lists the cases that limit the block (T8 here and W4
+below).
 
 .. list-table::
    :header-rows: 1
@@ -476,7 +477,7 @@ same form. They change no rule of the specification.
      - Every Verilator build compiles through ccache in the build folder, the mutation baseline is
        built as the test builds are, so a mutant recompiles only the files its fault changes, and
        the test, static, mutation and coverage phases share one jobserver.
-     - ``.ci/run`` pinned to two cores, figures in the README.
+     - ``.ci/run`` pinned to two cores, figures in Ortona-PTR, CI time.
    * - F2
      - ``book_full_size`` runs past its 600 s time-out on two cores, most of it in a final host
        read of all 196,608 entries of tables 9 and 12, and the book testbench compiles without

@@ -248,9 +248,9 @@ Results
      - all hit
      - 84 of 84 hit
 
-The figures are those of the two-core ``.ci/run`` given in the README, which merged 144 tests.
-``cancel_gen_scan_scope`` is a known issue, so it was not counted. That run had the two newest
-state tests and the scope-list reads past the table.
+The figures are those of the two-core ``.ci/run`` given in Ortona-PTR, CI time, which merged 144
+tests. ``cancel_gen_scan_scope`` is a known issue, so it was not counted. That run had the two
+newest state tests and the scope-list reads past the table.
 
 
 Rules checked without a cover point
