@@ -4,9 +4,8 @@ Design Review
 The plan was reviewed before design work by reviewers who had no part in it and worked from the
 requirements and the plan alone. Each fault below was shown with a concrete failing case and fixed
 in the plan, and the fix is part of the interface specification. A second review of the plan added
-the cases marked R. The last column names the test or run that covers each case. Where that test
-does not exist yet, the column says so, and the case is listed with the unbuilt feature in the
-known issues of the README.
+the cases marked R. The last column names the test or run that covers each case, and every test
+it names is in the CI list.
 
 .. list-table::
    :header-rows: 1
