@@ -601,6 +601,9 @@ one per order-side message and one per generated cancel.
    * - 0
      - 33:32
      - record type (0 order verdict, 1 generated cancel)
+   * - 0
+     - 63:34, 15:14
+     - zero
    * - 1
      - 63:0
      - client order ID
