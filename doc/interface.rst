@@ -158,7 +158,9 @@ Parameters
      - Book-index buckets per half, eight ways each, a power of two from 2 to 8,192.
 
 With a feature parameter at 0 its logic is absent, its registers read as zero and ignore writes,
-and its port stays idle (``tvalid`` low). The check it performs always passes.
+and its port stays idle (``tvalid`` low). The check it performs always passes. The host tables are
+the same in every build, so with ``MASS_CANCEL_EN`` = 0 the cancel images (table 3) can still be
+written, committed and read back, although nothing uses them.
 
 Order ingress
 -------------
