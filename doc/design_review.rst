@@ -4,9 +4,8 @@ Design Review
 The plan was reviewed before design work by reviewers who had no part in it and worked from the
 requirements and the plan alone. Each fault below was shown with a concrete failing case and fixed
 in the plan, and the fix is part of the interface specification. A second review of the plan added
-the cases marked R. The last column names the test or run that covers each case. Where that test
-does not exist yet, the column says so, and the case is listed with the unbuilt feature in the
-known issues of the README.
+the cases marked R. The last column names the test or run that covers each case, and every test
+it names is in the CI list.
 
 .. list-table::
    :header-rows: 1
@@ -84,8 +83,8 @@ known issues of the README.
      - A pass starts no earlier than w + 36 and only once every message with c0 <= w + 3 has left
        the egress.
      - ``gate_cancel_window`` (in-scope orders at c0 = w - 26 to w + 6 around the kill write, each
-       released one cancelled exactly once after it has left the egress), the kill start-rule
-       assertions and the walker unit tests.
+       released one cancelled exactly once after it has left the egress), the kill unit tests
+       (every pass offer checked against a model of the start rule) and the walker unit tests.
    * - DR8
      - Two replaces of one order 6 cycles apart. The second overwrites the pending values and
        releases a decrease at send, and the gate under-reserves from then on.
@@ -208,7 +207,7 @@ failing cases and fixed in the plan.
      - The compare is formed by the sign of a carry-save difference beside the subtract, and the
        candidate side is computed a cycle earlier, so C0 only selects.
      - ``make synth`` and ``make sta`` (no failing endpoint after synthesis, without placement,
-       on the RTL before the unit splits, see the known issues).
+       on the RTL before the extractor split, see Ortona-PTR, Known issues).
    * - S6
      - A host write with injected parity is forwarded to an order 2 cycles later without its parity
        error, and a repairing write leaves a stale one.
@@ -264,8 +263,9 @@ Review of the throttle and mass-cancel rules
 
 The rules for throttles, the ratio window, mass cancel and the report-side shadow hold were
 reviewed in the same way after they were written. The faults below were shown with failing cases.
-Where the fix column names no change, the specification states the behaviour as it stands, and the
-known issues of the README list the cases that limit the block (T8 here and W4 below).
+Where the fix column names no change, the specification states the behaviour as it stands, and
+the Known issues section of Ortona-PTR lists the cases that limit the block (T8 here and W4
+below).
 
 .. list-table::
    :header-rows: 1
@@ -356,7 +356,8 @@ known issues of the README list the cases that limit the block (T8 here and W4 b
      - Read literally, the drain waits for rejected messages to leave the egress.
      - low
      - The drain counts messages that left the egress or were dropped as rejected.
-     - Kill start-rule assertions, ``gate_cancel_window``.
+     - Egress unit tests (the drain strobe of every released and rejected message checked
+       against the model), ``gate_cancel_window``.
    * - T12
      - The first cycle in which ``KILL_STATUS`` shows a pending pass is not given.
      - low
@@ -475,7 +476,7 @@ same form. They change no rule of the specification.
      - Every Verilator build compiles through ccache in the build folder, the mutation baseline is
        built as the test builds are, so a mutant recompiles only the files its fault changes, and
        the test, static, mutation and coverage phases share one jobserver.
-     - ``.ci/run`` pinned to two cores, figures in the README.
+     - ``.ci/run`` pinned to two cores, figures in Ortona-PTR, CI time.
    * - F2
      - ``book_full_size`` runs past its 600 s time-out on two cores, most of it in a final host
        read of all 196,608 entries of tables 9 and 12, and the book testbench compiles without
@@ -495,8 +496,10 @@ same form. They change no rule of the specification.
        queue compares are registered a cycle earlier and corrected for the head release and the
        push of that cycle. The unit is split into the kill state and the pass requests.
      - ``kill_1``, ``kill_2``, ``kill_default`` (releases and takes racing a search),
-       ``gate_cancel_kill_stream``, ``gate_cancel_release_race``, ``make synth-unit UNIT=kill``
-       (run as ``UNIT=ptg_kill`` before the layout unit table named the units).
+       ``gate_cancel_kill_stream``, ``gate_cancel_release_race``, and the kill unit synthesized
+       alone at default sizes by ``make synth-unit`` and ``make sta-unit`` (run as
+       ``UNIT=ptg_kill`` before the flow's unit table named the units, which now gives ``kill``
+       the reduced sizes).
    * - F4
      - The coverage exclusions are keyed by line number, so an edit above an excluded line moves
        the exclusion onto a real line without notice.

@@ -158,7 +158,9 @@ Parameters
      - Book-index buckets per half, eight ways each, a power of two from 2 to 8,192.
 
 With a feature parameter at 0 its logic is absent, its registers read as zero and ignore writes,
-and its port stays idle (``tvalid`` low). The check it performs always passes.
+and its port stays idle (``tvalid`` low). The check it performs always passes. The host tables are
+the same in every build, so with ``MASS_CANCEL_EN`` = 0 the cancel images (table 3) can still be
+written, committed and read back, although nothing uses them.
 
 Order ingress
 -------------
@@ -601,6 +603,9 @@ one per order-side message and one per generated cancel.
    * - 0
      - 33:32
      - record type (0 order verdict, 1 generated cancel)
+   * - 0
+     - 63:34, 15:14
+     - zero
    * - 1
      - 63:0
      - client order ID
@@ -1040,7 +1045,7 @@ or an index out of range, or before the init sweep ends, has no effect and answe
        log2 instruments, [28:24] log2 orders
    * - 0x010
      - ``CONTROL``
-     - RW
+     - WO
      - [0] ``COUNTER_CLEAR``, writing 1 clears every counter, reads 0
    * - 0x014
      - ``STATUS``

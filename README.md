@@ -56,18 +56,19 @@ Built and tested:
   order-to-fill ratio window with fill credits, `SESSION_THROTTLE`, `ACCOUNT_THROTTLE` and `RATIO`,
   all in the commit window with forwarding, and the throttle tables 10 and 11, which the host reads
   and writes.
-- Mass cancel: a request queue that releases every pass request and kill set in write order by
-  the drain rule, never later than 31 cycles after it is due; one pending-pass bit per scope, with
-  a second pass only for a request released after the scope's pass was taken; a walker that
-  follows the session and account lists of live orders at one next-link read per visit, with the
-  next session head prefetched, and counts a kill only once the write that set it is released, so
-  a cancel never leaves ahead of its order; parity checks on every order-store entry and
-  cancelled-slot mark the walker reads; a scan of the order store after a list parity error; a
-  cancel builder that fills each layout's cancel image from its cancel template; cancel insertion
-  at the egress with cancel k of a pass due at the pass start + 8k; audit records of generated
-  cancels, `CANCELS_GENERATED`, the pass bits of `KILL_STATUS` and `IRQ_STATUS.PASS_DONE`. While
-  cancels flow, the ingress leaves room for their audit records, so a pass keeps its rate at full
-  load.
+- Mass cancel: a request queue of 32 places that releases every pass request and kill set in write
+  order by the drain rule, never later than 31 cycles after it is due, and an overflow set,
+  released with its newest request, for the requests that find the queue full; one pending-pass
+  bit per scope, with a second pass only for a request released after the scope's pass was taken;
+  a walker that follows the session and account lists of live orders at one next-link read per
+  visit, with the next session head prefetched, and counts a kill only once the write that set it
+  is released, so a cancel never leaves ahead of its order; parity checks on every order-store
+  entry and cancelled-slot mark the walker reads; a scan of the order store after a list parity
+  error; a cancel builder that fills each layout's cancel image from its cancel template; cancel
+  insertion at the egress with cancel k of a pass due at the pass start + 8k; audit records of
+  generated cancels, `CANCELS_GENERATED`, the pass bits of `KILL_STATUS` and
+  `IRQ_STATUS.PASS_DONE`. While cancels flow, the ingress leaves room for their audit records, so
+  a pass keeps its rate at full load.
 - Verdict merge of the stateless and state checks with a fixed reason priority and one selection
   of the logged parity event shared with the sequencer, release or drop at the hold-line output,
   an egress FIFO bypassed when empty, reject notices and audit records.
@@ -83,7 +84,7 @@ Built and tested:
 | `rtl/` | RTL, file list `ptg_gate.f`, bound checkers in `chk/` (list `ptg_chk.f`), interfaces in `if/`, lint waivers in `lint/` |
 | `dv/` | reference model in `model/`, top-level testbench in `tb/`, unit testbenches in `unit/`, SRAM macro models in `models/`, test, build and time lists in `tests/`, test inputs in `tests/cases/`, cover modules and coverage exclusions in `cover/`, formal harnesses in `formal/`, mutant table and equivalence proofs in `mutants/` |
 | `doc/` | interface specification (`interface.rst`) with its generated hash rows (`hash_rows.inc`), state-core design (`state_core.rst`), design review (`design_review.rst`), test plan (`test_plan.rst`) and formal proofs (`formal.rst`) |
-| `syn/` | ASAP7 flow configuration with its table of layout units, clock and port constraints, timing script, layout report script, elaboration script |
+| `syn/` | ASAP7 flow configuration with its table of layout units, clock and port constraints, timing script, layout report script, hold-repair script, elaboration script |
 | `sw/` | C register header |
 | `scripts/` | test runner, coverage report, formal proof runner, mutation flow, per-unit area table, layout report check, hash table generator, register header check |
 | `.ci/` | CI entry script `run` |
@@ -135,11 +136,11 @@ runs the equivalence proofs of the mutant rows marked equivalent (eqy, outside C
 synthesis of the whole block, `make sta` times its netlist at the slow corner with ideal clocks,
 and `make synth-units` synthesizes the design with its hierarchy kept and prints cells, flops and
 macros per top-level unit. `make synth-unit UNIT=<unit>` synthesizes one unit of `syn/config.mk`
-alone, its interface ports turned into plain ports, and prints its cells and flops, `make sta-unit
-UNIT=<unit>` times that netlist as `make sta` does, and `make pnr UNIT=<unit>` lays the unit out
-(see Layout per unit). None of these is part of CI. The flow writes under `FLOW_DIR`
-(`BUILD_DIR/flow` by default) and refuses to run inside the repository, so `FLOW_DIR` or
-`BUILD_DIR` must name a folder elsewhere.
+alone at the sizes given there (reduced for the kill unit and the lookup), its interface ports
+turned into plain ports, and prints its cells and flops, `make sta-unit UNIT=<unit>` times that
+netlist as `make sta` does, and `make pnr UNIT=<unit>` lays the unit out (see Layout per unit).
+None of these is part of CI. The flow writes under `FLOW_DIR` (`BUILD_DIR/flow` by default) and
+refuses to run inside the repository, so `FLOW_DIR` or `BUILD_DIR` must name a folder elsewhere.
 
 `make netlist-test` checks the synthesized netlist of the whole block at the table sizes of the
 `gate_reduced` test build, outside CI. It runs the synthesis with `PTG_SIZE=reduced` when that
