@@ -268,6 +268,7 @@ module ptg_book_index
           .LATENCY(RamLatency)
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (en),
           .we   (we),
           .addr (addr),

@@ -258,6 +258,7 @@ module ptg_book_store
       .LATENCY(RamLatency)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

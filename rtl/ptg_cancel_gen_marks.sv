@@ -178,6 +178,7 @@ module ptg_cancel_gen_marks
       .LATENCY(RAM_LATENCY)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_enable),
       .we   (ram_write),
       .addr (ram_address),

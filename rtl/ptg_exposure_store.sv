@@ -341,6 +341,7 @@ module ptg_exposure_store
         .LATENCY(Latency)
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (ram_en[way]),
         .we   (ram_we[way]),
         .addr (ram_addr),

@@ -141,6 +141,7 @@ module ptg_free_list
       .LATENCY(RamLatency)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

@@ -325,6 +325,7 @@ module ptg_lookup
       .LATENCY(RamLatency)
   ) u_instrument_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (instrument_en),
       .we   (instrument_we),
       .addr (instrument_addr),
@@ -367,6 +368,7 @@ module ptg_lookup
       .LATENCY(RamLatency)
   ) u_account_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (account_en),
       .we   (account_we),
       .addr (account_addr),
@@ -416,6 +418,7 @@ module ptg_lookup
       .LATENCY(RamLatency)
   ) u_reference_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (reference_en),
       .we   (reference_we),
       .addr (reference_addr),

@@ -6,6 +6,7 @@ module ptg_ram_sp #(
     localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                  clk,
+    input  logic                  rst_n,
     input  logic                  en,
     input  logic                  we,
     input  logic [ADDR_WIDTH-1:0] addr,
@@ -139,9 +140,17 @@ module ptg_ram_sp #(
 
         (* keep *)
         always_ff @(posedge clk) begin
-          select_q <= row_select[FIRST+:COUNT];
-          read_q   <= en && !we;
-          wdata_q  <= wdata;
+          if (!rst_n) begin
+            select_q <= '0;
+            read_q   <= 1'b0;
+          end else begin
+            select_q <= row_select[FIRST+:COUNT];
+            read_q   <= en && !we;
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          wdata_q <= wdata;
         end
 
         for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
@@ -154,7 +163,15 @@ module ptg_ram_sp #(
 
           (* keep *)
           always_ff @(posedge clk) begin
-            we_q        <= we;
+            if (!rst_n) begin
+              we_q <= 1'b0;
+            end else begin
+              we_q <= we;
+            end
+          end
+
+          (* keep *)
+          always_ff @(posedge clk) begin
             tile_addr_q <= tile_addr;
           end
 
@@ -334,8 +351,16 @@ module ptg_ram_sp #(
 
     if (LATENCY == 3) begin : g_input_stage
       always_ff @(posedge clk) begin
-        core_en    <= en;
-        core_we    <= we;
+        if (!rst_n) begin
+          core_en <= 1'b0;
+          core_we <= 1'b0;
+        end else begin
+          core_en <= en;
+          core_we <= we;
+        end
+      end
+
+      always_ff @(posedge clk) begin
         core_addr  <= addr;
         core_wdata <= wdata;
       end

@@ -194,6 +194,7 @@ module ptg_scope_lists_table
       .LATENCY(LATENCY)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_enable),
       .we   (ram_write),
       .addr (ram_address),

@@ -21,6 +21,7 @@ module ptg_ram_shape_tb #(
   localparam int HOT_ADDRESSES = 32;
   localparam int ERROR_PRINT_LIMIT = 10;
 
+  logic                  rst_n;
   logic                  en;
   logic                  we;
   logic [ADDR_WIDTH-1:0] addr;
@@ -40,6 +41,7 @@ module ptg_ram_shape_tb #(
       .ROWS_PER_GROUP(ROWS_PER_GROUP)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (en),
       .we   (we),
       .addr (addr),
@@ -103,6 +105,7 @@ module ptg_ram_shape_tb #(
     logic                  last_read;
     logic [ADDR_WIDTH-1:0] last_addr;
 
+    rst_n = 1'b0;
     done = 1'b0;
     errors = 0;
     reads_checked = 0;
@@ -123,6 +126,8 @@ module ptg_ram_shape_tb #(
       pending_known[stage] = 1'b0;
     end
 
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
     @(negedge clk);
     state = seed ^ 64'(DEPTH) << 32 ^ 64'(WIDTH) ^ 64'(LATENCY) << 48 ^ 64'h9e37_79b9_7f4a_7c15;
     check_shape();
