@@ -31,6 +31,10 @@ module tb_ptg_book
   localparam int NumInstrumentsUsed = 6;
   localparam int HotKeysPerGroup = 16;
   localparam int SampleReads = 2000;
+  localparam int AimedReplacePercent = 25;
+  localparam int AimedInsertPercent = 3;
+  localparam int HotInsertPercent = 30;
+  localparam int EndedKeyPercent = 4;
 
   logic clk;
   logic rst_n;
@@ -121,6 +125,14 @@ module tb_ptg_book
   logic [SESSION_WIDTH-1:0] sessions[NumSessionsUsed];
   logic [ACCOUNT_ID_WIDTH-1:0] accounts[NumAccountsUsed];
   logic [INSTRUMENT_ID_WIDTH-1:0] instruments[NumInstrumentsUsed];
+
+  // inserts and replaces of the last few messages
+  typedef struct {
+    int              key_index;
+    longint unsigned start;
+    bit              replace;
+  } change_t;
+  change_t recent_changes[$];
 
   // traffic phases and parity targets
   typedef enum int {
@@ -221,6 +233,30 @@ module tb_ptg_book
     return model.held_key(pool[key_index], entry);
   endfunction
 
+  function automatic int any_of(int candidates[$]);
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size() - 1, 0)];
+  endfunction
+
+  function automatic int free_hot_key(longint unsigned start);
+    int candidates[$];
+    for (int key_index = 0; key_index < hot_keys; key_index++)
+      if (!held(key_index) && pool_blocked[key_index] <= start) candidates.push_back(key_index);
+    return any_of(candidates);
+  endfunction
+
+  // a key held for its pending replace after its order ended
+  function automatic int ended_key(longint unsigned start, bit insert);
+    int candidates[$];
+    foreach (pool[key_index]) begin
+      order_entry_t entry;
+      if (!model.held_key(pool[key_index], entry) || entry.live) continue;
+      if (insert && pool_blocked[key_index] > start) continue;
+      candidates.push_back(key_index);
+    end
+    return any_of(candidates);
+  endfunction
+
   // order-side messages
 
   function automatic logic signed [PRICE_WIDTH-1:0] random_price();
@@ -262,8 +298,15 @@ module tb_ptg_book
       default: message.kind = roll < 45 ? ORDER_NEW : roll < 75 ? ORDER_REPLACE : ORDER_CANCEL;
     endcase
 
+    // At the default sizes few other keys share the hot buckets, so a share of the new orders
+    // in fill phases goes to free hot keys until their buckets are full. Ended keys are few
+    // there too and get a share of their own.
+    if (chance(EndedKeyPercent)) key_index = ended_key(start, message.kind == ORDER_NEW);
+    else if (message.kind == ORDER_NEW && phase == PhaseFill && chance(HotInsertPercent))
+      key_index = free_hot_key(start);
+
     // the key, mostly kept clear of reports that would race a new order
-    for (int attempt = 0; attempt < 12; attempt++) begin
+    for (int attempt = 0; attempt < 12 && key_index < 0; attempt++) begin
       int candidate = pick_key();
       bit want_held = message.kind == ORDER_NEW ? chance(20) : chance(85);
       if (attempt < 8 && held(candidate) != want_held) continue;
@@ -330,6 +373,14 @@ module tb_ptg_book
           REASON_SHORT_LOCATE
       };
       message.stateless_reason = choices[$urandom_range(6, 0)];
+    end
+
+    if (message.stateless_pass) begin
+      bit held_now = model.held_key(pool[key_index], entry);
+      if (message.kind == ORDER_NEW && !held_now)
+        recent_changes.push_back('{key_index: key_index, start: start, replace: 1'b0});
+      if (message.kind == ORDER_REPLACE && held_now && entry.live && !entry.pending_valid)
+        recent_changes.push_back('{key_index: key_index, start: start, replace: 1'b1});
     end
     messages.push_back(message);
   endfunction
@@ -420,11 +471,34 @@ module tb_ptg_book
     endcase
   endfunction
 
+  // A report commits from sched + ReportReady to CommitDelayLimit cycles later. The model shows
+  // an insert or a replace from two cycles after its commit, and a report counts as racing it or
+  // as recent until RaceCycles after that commit, so the message start must lie in this span
+  // before sched.
+  localparam longint unsigned AimFrom = CommitOffset + 2 - ReportReady;
+  localparam longint unsigned AimTo =
+      CommitOffset + RaceCycles - ReportReady - CommitDelayLimit - 1;
+
+  function automatic int aimed_key(longint unsigned sched, bit replace);
+    int candidates[$];
+    while (recent_changes.size() != 0 && recent_changes[0].start + AimTo < sched)
+      void'(recent_changes.pop_front());
+    foreach (recent_changes[position]) begin
+      int key_index = recent_changes[position].key_index;
+      if (recent_changes[position].replace != replace) continue;
+      if (recent_changes[position].start + AimFrom > sched) continue;
+      if (replace && pool_changed[key_index] + RaceWindow > sched + ReportReady) continue;
+      candidates.push_back(key_index);
+    end
+    return any_of(candidates);
+  endfunction
+
   function automatic void new_report(longint unsigned sched);
     report_c report = new();
     int key_index = -1;
     order_entry_t entry;
     bit found = 1'b0;
+    bit aimed_replace = 1'b0;
     int roll = $urandom_range(99, 0);
     report.id = report_count++;
     report.sched = sched;
@@ -433,8 +507,16 @@ module tb_ptg_book
     last_sched = sched;
     report.exposure_parity = chance(3);
 
+    // shares of the reports go to keys shortly after their replace or their insert commits
+    if (roll >= 12 && chance(AimedReplacePercent)) begin
+      key_index = aimed_key(sched, 1'b1);
+      aimed_replace = key_index >= 0;
+    end else if (roll >= 5 && chance(AimedInsertPercent)) begin
+      key_index = aimed_key(sched, 1'b0);
+    end
+
     // a key whose new order mostly committed long enough before the report
-    for (int attempt = 0; attempt < 30; attempt++) begin
+    for (int attempt = 0; attempt < 30 && key_index < 0; attempt++) begin
       int candidate = pick_key();
       bit want_held = roll >= 12;
       if (attempt < 24 && held(candidate) != want_held) continue;
@@ -454,7 +536,8 @@ module tb_ptg_book
       found = model.held_key(pool[key_index], entry);
     end
 
-    report.kind = found ? live_report_kind(entry) : report_kind_e'($urandom_range(6, 0));
+    if (aimed_replace && found && entry.live && chance(50)) report.kind = REPORT_FILL;
+    else report.kind = found ? live_report_kind(entry) : report_kind_e'($urandom_range(6, 0));
     report.quantity = random_quantity();
     if (report.kind == REPORT_FILL && found && entry.live) begin
       if (chance(50)) report.quantity = entry.open_quantity + QUANTITY_WIDTH'($urandom_range(3, 0));
