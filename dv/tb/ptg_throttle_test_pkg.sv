@@ -45,7 +45,8 @@ package ptg_throttle_test_pkg;
       case (name)
         "throttle_random", "throttle_buckets", "ratio_window", "ratio_saturation",
         "shadow_hold_report", "throttle_off", "ratio_commit_order", "throttle_reset",
-        "throttle_tables", "report_hold_commit", "report_hold_two_commits":
+        "throttle_tables", "report_hold_commit", "report_hold_two_commits", "held_write_staging",
+        "held_write_staging_two_commits":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -1237,6 +1238,171 @@ package ptg_throttle_test_pkg;
       check_counters();
     endtask
 
+    // a banked entry read back, and the model's entry against the one the test means
+    task check_banked(input int table_id, input int index, input bit active, input bit [31:0] meant[$],
+                      input string what);
+      words_t data;
+      image_t mask = ptg_tables::mask(table_id);
+      image_t expected;
+      table_read(table_id, index, active, data);
+      expected = model.tables.host_entry(table_id, index, vif.cycle, active).image;
+      for (int w = 0; w < ptg_tables::words(table_id); w++) begin
+        if (((data[w] ^ expected[32*w+:32]) & mask[32*w+:32]) != 0)
+          ptg_log::error($sformatf("%s: DATA%0d reads %08h, the model gives %08h", what, w, data[w],
+                                   expected[32*w+:32]));
+        if (((meant[w] ^ expected[32*w+:32]) & mask[32*w+:32]) != 0)
+          ptg_log::error($sformatf("%s: the model gives %08h in word %0d, the test means %08h", what,
+                                   expected[32*w+:32], w, meant[w]));
+      end
+    endtask
+
+    task require_held(input string when);
+      bit [31:0] status;
+      reg_read(RegStatus, status);
+      @(posedge vif.clk);
+      if (!status[StatusTableBusy] || !status[StatusShadowHold] || !model.held_write_valid)
+        ptg_log::error($sformatf("the banked write no longer waits %s (STATUS 0x%08h)", when, status));
+    endtask
+
+    // instrument orders whose verdicts tell the old, the staged and the rewritten entry apart
+    task quantity_orders(input int session, input int account, input int instrument,
+                         input bit [31:0] limit, input reason_e above, input string bank);
+      send(expecting(order_on(session, account, instrument, ORDER_NEW, 0, 64'(limit)), REASON_NONE,
+                     $sformatf("quantity %0d on instrument %0d, %s", limit, instrument, bank)));
+      send(expecting(order_on(session, account, instrument, ORDER_NEW, 0, 64'(limit) + 1), above,
+                     $sformatf("quantity %0d on instrument %0d, %s", limit + 1, instrument, bank)));
+      settle();
+    endtask
+
+    // a banked write held by a gapped report keeps the entry staged when its command was
+    // accepted, while the staging window and TABLE_INDEX are rewritten and every other table
+    // command is refused; with a second COMMIT during the hold it lands in the other bank
+    task test_held_write_staging(input int gap, input bit second_commit);
+      int session = 0;
+      int order_session = 3;
+      int account;
+      int instrument;
+      int other;
+      int fill_account;
+      bit [31:0] limit;
+      bit [31:0] old_words[$];
+      bit [31:0] other_words[$];
+      bit [31:0] staged[$];
+      bit [31:0] rewritten[$];
+      bit [31:0] data;
+      bit [63:0] key;
+      ptg_stimulus report;
+      longint commit_accept;
+      longint write_accept;
+      longint ready;
+      longint busy_clear = -1;
+      bit [31:0] status;
+      bit [1:0] response;
+      words_t entry;
+      configure(1'b1, 1'b0);
+      egress.ready_percent = 100;
+      notices.ready_percent = 100;
+      audits.ready_percent = 100;
+      fill_account = account_pool[2];
+      account = account_pool[4];
+      instrument = instrument_pool[5];
+      other = instrument_pool[6];
+      limit = 32'(rng.range(100, 900));
+      for (int w = 0; w < 2; w++) begin
+        old_words.push_back(model.tables.host_entry(TableInstrumentConfig, instrument, vif.cycle,
+                                                    1'b1).image[32*w+:32]);
+        other_words.push_back(model.tables.host_entry(TableInstrumentConfig, other, vif.cycle,
+                                                      1'b1).image[32*w+:32]);
+      end
+      staged = '{old_words[0], limit};
+      rewritten = '{instrument_word0(1'b0, 1'b1, rng.range(1, 9999)), limit * 8};
+
+      key = new_clordid(session);
+      send(expecting(order_on(session, fill_account, instrument_pool[2], ORDER_NEW, key, 1000),
+                     REASON_NONE, "order for the gapped fill"));
+      settle();
+
+      // stage the entry, then COMMIT inside the fill and write at once
+      reg_write(RegData0, staged[0]);
+      reg_write(RegData0 + 12'h4, staged[1]);
+      reg_write(RegTableIndex, 32'(instrument));
+      report = fill_of(session, key, 5, gap);
+      plan_report(report, vif.cycle + 30, "gapped fill straddling a commit");
+      write(RegCommit, 32'h1, response, commit_accept, 4'hf, report.start_cycle + 4);
+      if (response != RespOkay) ptg_log::error("COMMIT answered SLVERR");
+      write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, response, write_accept);
+      if (response != RespOkay) ptg_log::error("instrument write in the hold answered SLVERR");
+      require_held("after its command");
+
+      // rewrite the staging window and the index while the write waits
+      reg_write(RegData0, rewritten[0]);
+      reg_write(RegData0 + 12'h4, rewritten[1]);
+      reg_write(RegData0 + 12'h8, 32'(rng.next()));
+      require_held("after the staging window was rewritten");
+
+      // every other table command is refused and leaves the window alone
+      for (int active = 0; active < 2; active++)
+        reg_write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 6'b0, 1'(active), 1'b0},
+                  RespSlverr);
+      reg_write(RegTableIndex, 32'(account));
+      reg_write(RegTableControl, {19'b0, 5'(TableAccountExposure), 8'h01}, RespSlverr);
+      reg_write(RegTableControl, {19'b0, 5'(TableAccountExposure), 8'h00}, RespSlverr);
+      reg_write(RegTableControl, {19'b0, 5'(TableOrderStore), 8'h00}, RespSlverr);
+      reg_write(RegTableIndex, 32'(other));
+      reg_write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, RespSlverr);
+      reg_write(RegTableControl, {19'b0, 5'(TableReferencePrice), 8'h01}, RespSlverr);
+      for (int w = 0; w < 2; w++) begin
+        reg_read(RegData0 + 12'(4 * w), data);
+        if (data != rewritten[w])
+          ptg_log::error($sformatf("DATA%0d reads %08h during the hold, %08h was written", w, data,
+                                   rewritten[w]));
+      end
+      require_held("after the refused table commands");
+
+      if (second_commit) begin
+        longint second_accept;
+        write(RegCommit, 32'h1, response, second_accept);
+        if (response != RespOkay) ptg_log::error("second COMMIT during the hold answered SLVERR");
+        require_held("after the second COMMIT");
+      end
+
+      // the fill ends the hold, and TABLE_BUSY clears within the access limit
+      do begin
+        longint read_cycle = vif.cycle;
+        reg_read(RegStatus, status);
+        if (!status[StatusTableBusy] && busy_clear < 0) busy_clear = read_cycle;
+      end while ((status[StatusShadowHold] || status[StatusTableBusy]) &&
+                 vif.cycle - commit_accept < gap + HoldPollLimit);
+      settle();
+      check_plan();
+      ready = model.report_hold.reports.size() > 0 ? model.report_hold.reports[$].ready : -1;
+      $display("fill first beat %0d, gap %0d, commit %0d, write %0d, hold end %0d, TABLE_BUSY read clear in %0d",
+               report.c0, gap, commit_accept, write_accept, ready, busy_clear);
+      if (ready < 0 || busy_clear < 0 || busy_clear > ready + TableAccessLimit + 4)
+        ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the hold ends in cycle %0d",
+                                 busy_clear, ready));
+
+      // the staged entry waits in the shadow bank, the active bank keeps the old one
+      check_banked(TableInstrumentConfig, instrument, 1'b0, staged, "held entry in the shadow bank");
+      if (model.held_write_valid) ptg_log::error("the model still holds the banked write");
+      check_banked(TableInstrumentConfig, instrument, 1'b1, old_words, "entry in the active bank");
+      for (int active = 0; active < 2; active++)
+        check_banked(TableInstrumentConfig, other, 1'(active), other_words, "entry of the refused write");
+      quantity_orders(order_session, account, instrument, limit, REASON_NONE, "old entry active");
+
+      // the next COMMIT makes it active
+      commit_and_settle();
+      check_banked(TableInstrumentConfig, instrument, 1'b1, staged, "held entry after the next COMMIT");
+      quantity_orders(order_session, account, instrument, limit, REASON_MAX_QUANTITY, "held entry active");
+      send(expecting(order_on(order_session, account, other, ORDER_NEW, 0, 64'(limit) + 1), REASON_NONE,
+                     "order on the instrument of the refused write"));
+      settle();
+      table_read(TableReferencePrice, other, 1'b0, entry);
+      check_entry(TableAccountExposure, account, ExposureWords, entry);
+      check_order_state(session, key, fill_account, instrument_pool[2]);
+      check_counters();
+    endtask
+
     virtual task run_state(input string name, output bit found);
       found = 1'b1;
       case (name)
@@ -1251,6 +1417,8 @@ package ptg_throttle_test_pkg;
         "throttle_tables": test_throttle_tables();
         "report_hold_commit": test_shadow_hold_report(3000 + rng.below(3000), 1'b1, 1'b0);
         "report_hold_two_commits": test_shadow_hold_report(3000 + rng.below(3000), 1'b1, 1'b1);
+        "held_write_staging": test_held_write_staging(2000 + rng.below(1000), 1'b0);
+        "held_write_staging_two_commits": test_held_write_staging(2000 + rng.below(1000), 1'b1);
         default: super.run_state(name, found);
       endcase
     endtask
