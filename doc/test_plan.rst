@@ -292,9 +292,10 @@ Rules with tests from the verification of mass cancel and of the state core
 ---------------------------------------------------------------------------
 
 The verification of mass cancel and of the state core adds the tests below, some of them new and
-some extending tests of the list. All of them but ``book_full_size``, ``gate_state_churn`` and
-``gate_state_edges`` were counted in the measured run above, the lists unit tests without their
-reads past the table. Those reads and the last two tests were added after it.
+some extending tests of the list. All of them but ``book_full_size``, ``gate_state_churn``,
+``gate_state_edges``, ``gate_held_write_staging`` and ``gate_held_write_staging_two_commits`` were
+counted in the measured run above, the lists unit tests without their reads past the table. Those
+reads and those four tests were added after it.
 
 .. list-table:: Rules and tests of the mass-cancel and state-core verification
    :header-rows: 1
@@ -342,6 +343,9 @@ reads past the table. Those reads and the last two tests were added after it.
    * - A further COMMIT during that hold flips the bank at its own w + 4 and the held banked write lands in the shadow bank after the second flip
      - Control, Shadow hold; review case T8
      - ``gate_report_hold_two_commits``
+   * - A banked write held by a report keeps the entry and index it took when its TABLE_CONTROL write was accepted while DATA and TABLE_INDEX are rewritten, every other table command answers SLVERR and changes neither a table nor DATA, and the entry lands in the shadow bank of the end of the hold, also after a second COMMIT during the hold, where its readback and the verdicts of orders on it after the next COMMIT show it
+     - Control, Shadow hold; Table access
+     - ``gate_held_write_staging``, ``gate_held_write_staging_two_commits``
    * - The live count of a pair is kept modulo 2^16 and reads as zero with all 65,536 orders of a full book on one pair, goes back to 65,535 when one ends, and the entry is not freed at the wrap
      - Exposure and position
      - ``gate_live_count_wrap``

@@ -426,7 +426,5 @@ top-level units are not listed yet.
   the pace of the five-beat audit records. The specification says only
   that overdue cancels leave back to back, so `gate_cancel_long_stall` checks that no cancel
   leaves early and none later than that pace, not the exact cycle of each.
-- No test writes the staging window while a banked write waits for the shadow hold, so the rule
-  that the write keeps the entry it took when its command was accepted is not exercised.
 - No directed kill unit test releases the overflow set during an account search. Only the random
   request streams of `kill_1` and `kill_2` reach overflow releases.
