@@ -150,10 +150,12 @@ mutants:
 	$(call require,verilator)
 	$(call require,ccache)
 	$(call require,shuf)
+	$(call require,eqy)
 	+python3 scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --cache-dir $(CACHE_DIR) \
 	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+	+$(MAKE) mutants-equiv
 
-# eqy proofs of the equivalent rows, never part of ci
+# eqy proofs of the equivalent rows, also run by make mutants
 EQUIV_TIMEOUT ?= 3600
 
 .PHONY: mutants-equiv
