@@ -234,35 +234,33 @@ two newest state tests.
 ### Area per unit
 
 Cells (macros included), flops and macros per top-level unit instance at default sizes, from a
-synthesis run that keeps the hierarchy (`make synth-units`), so no logic is optimized across unit
-boundaries. The framers, egress, notice and audit logic outside their FIFOs is flattened into the
-top level by the flow. The figures are those of the RTL before the kill request queue, the walker
-prefetch and the unit splits. That run wrote its statistics and then stopped at the flow's final
-netlist check on the walker's pass-start signal, which two modules drove through one interface
-(fixed since).
+synthesis run that keeps the hierarchy (`make synth-units`, 5,145 s wall on one shared core), so
+no logic is optimized across unit boundaries. The framers, egress, notice and audit logic outside
+their FIFOs is flattened into the top level by the flow. The figures are those of the current
+RTL, with the RAM wrapper's enable reset.
 
 | Unit instance | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| `u_control` | 243,283 | 32,977 | 0 |
-| `u_book` | 202,268 | 27,898 | 576 |
-| `u_kill` | 128,571 | 17,738 | 0 |
-| `g_mass_cancel.u_cancel_builder` | 81,546 | 9,190 | 0 |
-| `u_position` | 80,747 | 11,692 | 40 |
-| `u_order_extractor` | 70,587 | 4,050 | 0 |
-| `u_report_extractor` | 69,854 | 4,061 | 0 |
-| `u_throttle` | 59,508 | 9,466 | 10 |
-| `u_scope_lists` | 41,499 | 5,767 | 130 |
-| `g_mass_cancel.u_cancel_gen` | 30,032 | 5,258 | 8 |
-| `u_checks` | 29,144 | 2,727 | 0 |
+| `u_control` | 246,708 | 32,978 | 0 |
+| `u_book` | 198,810 | 26,564 | 576 |
+| `u_kill` | 166,334 | 19,856 | 0 |
+| `g_mass_cancel.u_cancel_builder` | 81,313 | 9,190 | 0 |
+| `u_position` | 80,417 | 11,692 | 40 |
+| `u_report_extractor` | 67,709 | 4,061 | 0 |
+| `u_order_extractor` | 67,520 | 4,050 | 0 |
+| `u_throttle` | 59,627 | 9,466 | 10 |
+| `u_scope_lists` | 43,014 | 5,602 | 130 |
+| `g_mass_cancel.u_cancel_gen` | 31,399 | 5,439 | 8 |
+| `u_checks` | 29,011 | 2,664 | 0 |
 | `u_egress.u_fifo` | 27,940 | 5,075 | 0 |
 | `u_audit.g_audit.u_fifo` | 24,321 | 4,621 | 0 |
-| `u_exposure` | 23,450 | 3,247 | 12 |
-| `u_lookup` | 14,302 | 3,459 | 232 |
-| `u_hold_line` | 13,051 | 2,671 | 0 |
+| `u_exposure` | 23,220 | 3,247 | 12 |
+| `u_lookup` | 13,822 | 2,904 | 232 |
+| `u_hold_line` | 13,049 | 2,671 | 0 |
 | `u_notice.u_fifo` | 6,921 | 1,274 | 0 |
-| `(top level, flattened units)` | 4,307 | 629 | 0 |
-| `u_verdict` | 2,356 | 692 | 0 |
-| whole block | 1,153,687 | 152,492 | 1,008 |
+| `(top level, flattened units)` | 4,311 | 629 | 0 |
+| `u_verdict` | 2,474 | 692 | 0 |
+| whole block | 1,187,920 | 152,675 | 1,008 |
 
 The kill unit synthesized alone at default sizes, with its interface ports as plain ports, before
 and after it was split into the kill state and the pass requests and its pass choice stopped
@@ -276,8 +274,8 @@ clocks, no wire delay, and the block's port budgets on every unit port.
 
 Both rows are measured by `make synth-unit` and `make sta-unit` for the kill unit, and neither has
 a slew or capacitance violation. The runs named the unit by its module (`UNIT=ptg_kill`), before
-the layout flow's unit table took over the names. The same runs are now `UNIT=kill` and have not
-been repeated under that name.
+the layout flow's unit table took over the names. `UNIT=kill` now builds the unit at the reduced
+sizes of its layout, so no current target repeats these two default-size rows.
 
 ### Layout per unit
 
