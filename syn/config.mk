@@ -13,6 +13,11 @@ unit_top_lookup = ptg_lookup
 unit_top_exposure = ptg_exposure
 unit_top_cancel_gen = ptg_cancel_gen
 unit_top_kill = ptg_kill
+unit_top_framer = ptg_framer
+unit_top_sequencer = ptg_sequencer
+unit_top_notice = ptg_notice
+unit_top_egress = ptg_egress
+unit_top_audit = ptg_audit
 
 # table sizes of the reduced test build
 reduced_accounts = 256
