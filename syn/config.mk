@@ -19,6 +19,9 @@ unit_top_notice = ptg_notice
 unit_top_egress = ptg_egress
 unit_top_audit = ptg_audit
 
+# The sequencer has about 4,800 interface pins and little logic, so its die is sized by its pins.
+unit_utilization_sequencer = 0.5
+
 # table sizes of the reduced test build
 reduced_accounts = 256
 reduced_instruments = 1024
