@@ -13,6 +13,14 @@ unit_top_lookup = ptg_lookup
 unit_top_exposure = ptg_exposure
 unit_top_cancel_gen = ptg_cancel_gen
 unit_top_kill = ptg_kill
+unit_top_framer = ptg_framer
+unit_top_sequencer = ptg_sequencer
+unit_top_notice = ptg_notice
+unit_top_egress = ptg_egress
+unit_top_audit = ptg_audit
+
+# The sequencer has about 4,800 interface pins and little logic, so its die is sized by its pins.
+unit_utilization_sequencer = 0.5
 
 # table sizes of the reduced test build
 reduced_accounts = 256
