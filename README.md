@@ -297,6 +297,8 @@ unrouted net or a router violation.
 | Unit | Sizes | Cells | Macros | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted nets | Router DRC | Wall time | Result |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `verdict` | default | 2,514 | 0 | 40.1% | +886.0 ps | +17.5 ps | +1,100.4 ps | +32.2 ps | 0 | 0 | 3,057 s | passed |
+| `framer` | default, order side | 963 | 0 | 37.7% | +1,028.8 ps | +8.7 ps | +1,166.3 ps | +31.4 ps | 0 | 0 | 797 s | passed |
+| `hold_line` | default | 13,401 | 0 | 31.4% | +1,348.1 ps | +36.4 ps | +1,676.5 ps | +29.4 ps | 0 | 0 | 9,901 s | passed |
 | `checks` | default | 29,278 | 0 | 33% after global routing | +412.2 ps after global routing | 0 violations after global routing | | | | | | detailed routing stopped, see below |
 
 Cells are counted after synthesis of the unit alone, and utilization is that of the final layout
@@ -321,11 +323,19 @@ runs and another layout), in its second iteration with 3,324 violations left and
 runs are the two attempts, so the checks unit is listed with that figure in the known issues.
 
 The kill unit at 256 accounts (29,306 cells) reached +203.8 ps worst setup slack at WC after
-global routing, with no hold violation. Its detailed routing and that of the hold line (13,401
-cells) were stopped unfinished, so that the CI runs had the machine, and neither counts as an
-attempt. The lookup at 256 accounts and 1,024 instruments, the exposure and the walker
-(`cancel_gen`) units are listed in `syn/config.mk` and have not been laid out, and the other
-top-level units are not listed yet.
+global routing, with no hold violation, in its first run, whose detailed routing was stopped so
+that CI runs had the machine. In its second run the detailed router was killed when the machine
+ran out of memory, at 8.3 GB beside two full-size syntheses, another layout and the tests. The
+hold line and the order-side framer passed on the RTL with the RAM wrapper's enable reset (the
+hold line's wall time includes long waits for memory and processor on the shared machine). The
+lookup at 256 accounts and 1,024 instruments, the exposure, the walker (`cancel_gen`), the
+sequencer, the notice, the egress and the audit units are listed in `syn/config.mk` and have not
+finished a layout. The notice unit's first run was stopped in detailed routing to give a CI run
+the memory, and the sequencer's first run stopped at pin placement because its 4,761 interface
+pins do not fit the die that its few cells need, so its core utilization is now set to 0.5%. The
+extractors, book, position, scope lists, throttle, cancel builder and control units are not
+listed. Each is past 40,000 cells at default sizes (see Area per unit) and has not been given
+reduced sizes or a group yet.
 
 ## Known issues
 
