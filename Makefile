@@ -262,6 +262,8 @@ NETLIST_FLOW = $(ORFS) FLOW_VARIANT=reduced PTG_SIZE=reduced
 NETLIST = $(FLOW_DIR)/results/asap7/$(TOP)/reduced/1_2_yosys.v
 NETLIST_DIR = $(BUILD_DIR)/netlist
 NETLIST_FLAT = $(NETLIST_DIR)/ptg_gate_flat.v
+NETLIST_CELLS = $(NETLIST_DIR)/cells.json
+NETLIST_SAMPLE = $(NETLIST_DIR)/cell_sample
 NETLIST_TEST ?= gate_random_1
 NETLIST_TIMEOUT ?= 14400
 CELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -283,9 +285,13 @@ $(NETLIST): $(call sources,$(RTL_LIST)) syn/config.mk | flow-setup
 	@start=$$(date +%s); $(NETLIST_FLOW) synth && \
 	  echo "netlist: synthesis took $$(( $$(date +%s) - start )) s wall"
 
-# The cells become their Liberty functions and the fakeram macros stay instances.
-$(NETLIST_FLAT): $(NETLIST)
+# Every standard cell becomes an assignment of its Liberty function, which Yosys reads from the
+# libraries, and the fakeram macros stay instances. A Yosys flatten of the whole netlist needs
+# about 10 GB, and Verilator needs more than 11 GB for its result. Yosys then proves one instance
+# of every converted cell type equal to its own model of the cell.
+$(NETLIST_FLAT): $(NETLIST) scripts/netlist_flat.py
 	$(call require,yosys)
+	$(call require,python3)
 	mkdir -p $(NETLIST_DIR)
 	@libraries="$$($(NETLIST_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: *//p')"; \
 	test -n "$$libraries" || { echo "error: the flow gave no liberty files" >&2; exit 1; }; \
@@ -293,12 +299,23 @@ $(NETLIST_FLAT): $(NETLIST)
 	for file in $$libraries; do \
 	  test -f $$file || { echo "error: liberty file $$file is missing" >&2; exit 1; }; \
 	  case $$file in \
-	    */fakeram7_*) script="$$script read_liberty -lib $$file;";; \
+	    */fakeram7_*) ;; \
 	    *) script="$$script read_liberty -ignore_miss_func $$file;";; \
 	  esac; \
 	done; \
-	yosys -q -l $(NETLIST_DIR)/flatten.log -p "$$script read_verilog $(NETLIST); \
-	  hierarchy -check -top $(TOP); flatten -noscopeinfo; opt_clean; stat; write_verilog -noattr $@.tmp"
+	yosys -q -l $(NETLIST_DIR)/cells.log -p "$$script proc; write_json $(NETLIST_CELLS)" && \
+	python3 scripts/netlist_flat.py --cells $(NETLIST_CELLS) --sample $(NETLIST_SAMPLE).v \
+	  --output $@.tmp $(NETLIST) && \
+	python3 scripts/netlist_flat.py --cells $(NETLIST_CELLS) --output $(NETLIST_SAMPLE)_flat.v \
+	  $(NETLIST_SAMPLE).v > /dev/null && \
+	yosys -q -l $(NETLIST_DIR)/cells_equiv.log -p "$$script read_verilog $(NETLIST_SAMPLE).v; \
+	  hierarchy -top ptg_cell_sample; flatten; rename ptg_cell_sample gold; \
+	  read_verilog $(NETLIST_SAMPLE)_flat.v; rename ptg_cell_sample gate; proc; opt_clean; \
+	  equiv_make gold gate equiv; hierarchy -top equiv; equiv_simple -seq 2; equiv_induct; \
+	  equiv_status -assert" || \
+	  { echo "error: the cell functions differ from the libraries, see $(NETLIST_DIR)/cells_equiv.log" >&2; \
+	    exit 1; }
+	@grep -h "proven and" $(NETLIST_DIR)/cells_equiv.log
 	mv $@.tmp $@
 
 netlist-test:
