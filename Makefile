@@ -277,6 +277,10 @@ NETLIST_WAIVER = $(NETLIST_DIR)/netlist.vlt
 NETLIST_TB_SOURCES = $(NETLIST_WAIVER) $(filter %_pkg.sv,$(call sources,$(RTL_LIST))) \
 	$(NETLIST_FLAT) $(MODEL_LIST) $(filter-out %/ptg_free_list_fault.sv,$(file < dv/tb/files.f))
 
+# The model of the netlist is compiled without optimization, which takes a fraction of the time
+# and memory of -O1, and without the DFG passes, which hold a graph of the whole flat module.
+NETLIST_VERILATOR_FLAGS = -fno-dfg -MAKEFLAGS OPT_FAST=-O0
+
 .PHONY: netlist-test netlist-sim netlist-reset
 
 # The flow does not see a change of syn/config.mk, so its own synthesis results are removed first.
@@ -339,7 +343,7 @@ netlist-sim: $(NETLIST_FLAT)
 	printf '`verilator_config\nlint_off -rule PINNOTFOUND -file "*/tb_ptg_gate.sv" %s\n' \
 	  '-match "Parameter not found: *"' > $(NETLIST_WAIVER); \
 	echo "gate_netlist tb_ptg_gate $(subst $(space),$(comma),$(strip $(NETLIST_TB_SOURCES))) \
-	  -DPTG_ASAP7_MACROS $$sizes" > $(NETLIST_DIR)/builds.txt; \
+	  -DPTG_ASAP7_MACROS $(NETLIST_VERILATOR_FLAGS) $$sizes" > $(NETLIST_DIR)/builds.txt; \
 	awk -v test=$(NETLIST_TEST) '$$1 == test { $$1 = "netlist_" test; $$2 = "gate_netlist"; print }' \
 	  dv/tests/list.txt > $(NETLIST_DIR)/list.txt
 	+@python3 scripts/run_tests.py --build-dir $(NETLIST_DIR)/sim --builds $(NETLIST_DIR)/builds.txt \
