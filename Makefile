@@ -347,7 +347,8 @@ netlist-sim: $(NETLIST_FLAT)
 	awk -v test=$(NETLIST_TEST) '$$1 == test { $$1 = "netlist_" test; $$2 = "gate_netlist"; print }' \
 	  dv/tests/list.txt > $(NETLIST_DIR)/list.txt
 	+@python3 scripts/run_tests.py --build-dir $(NETLIST_DIR)/sim --builds $(NETLIST_DIR)/builds.txt \
-	  --list $(NETLIST_DIR)/list.txt --no-coverage --jobs $(JOBS) --timeout $(NETLIST_TIMEOUT) && \
+	  --list $(NETLIST_DIR)/list.txt --no-coverage --compile-apart --jobs $(JOBS) \
+	  --timeout $(NETLIST_TIMEOUT) && \
 	  echo "netlist-sim: PASS $(NETLIST_TEST) on the netlist" || \
 	  { echo "netlist-sim: FAIL $(NETLIST_TEST) on the netlist"; exit 1; }
 

@@ -195,17 +195,31 @@ def compiler_cache(cache_dir):
                 CCACHE_NOHASHDIR="1")
 
 
-def build(name, spec, build_dir, tokens, coverage, cache):
+def build(name, spec, build_dir, tokens, coverage, cache, apart=False):
     out = os.path.join(build_dir, name)
     os.makedirs(out, exist_ok=True)
     flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
     command = ["verilator", *flags, "--top-module", spec["top"],
                "--Mdir", os.path.join(out, "obj"), "-o", "sim", *spec["args"]]
+    commands = [command]
+    if apart:
+        # Verilator holds its whole design in memory while its make runs, several GB for a
+        # gate-level netlist, so the model is compiled by a make of its own after Verilator ends.
+        command[command.index("--binary")] = "--main"
+        command.insert(1, "--exe")
+        options = [value for flag, value in zip(command, command[1:]) if flag == "-MAKEFLAGS"]
+        commands.append(["make", "-C", os.path.join(out, "obj"), "-f", f"V{spec['top']}.mk",
+                         *options])
+    wall = cpu = 0.0
     with open(os.path.join(out, "build.log"), "w") as log:
-        log.write(shlex.join(command) + "\n")
-        log.flush()
-        status, wall, cpu = execute(command, ROOT, log, subprocess.STDOUT, tokens=tokens,
-                                    env=cache)
+        for step in commands:
+            log.write(shlex.join(step) + "\n")
+            log.flush()
+            status, step_wall, step_cpu = execute(step, ROOT, log, subprocess.STDOUT,
+                                                  tokens=tokens, env=cache)
+            wall, cpu = wall + step_wall, cpu + step_cpu
+            if status != 0:
+                break
     return status == 0, wall, cpu
 
 
@@ -339,6 +353,8 @@ def main():
     parser.add_argument("--only", action="append", default=[], metavar="TEST")
     parser.add_argument("--no-coverage", dest="coverage", action="store_false",
                         help="build without coverage instrumentation")
+    parser.add_argument("--compile-apart", action="store_true",
+                        help="compile the C++ model after Verilator has ended, to save memory")
     args = parser.parse_args()
     build_dir = os.path.abspath(args.build_dir)
     jobs = max(1, args.jobs)
@@ -390,7 +406,8 @@ def main():
 
     def perform(kind, name):
         if kind == "build":
-            built, wall, cpu = build(name, builds[name], build_dir, tokens, args.coverage, cache)
+            built, wall, cpu = build(name, builds[name], build_dir, tokens, args.coverage, cache,
+                                     args.compile_apart)
             times[f"build {name}"] = (wall, cpu)
             state = "built" if built else "BUILD FAILED"
             report(f"{state:12} {name} ({wall:.0f} s, {cpu:.0f} s CPU)")
