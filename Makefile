@@ -291,8 +291,9 @@ $(NETLIST): $(call sources,$(RTL_LIST)) syn/config.mk | flow-setup
 
 # Every standard cell becomes an assignment of its Liberty function, which Yosys reads from the
 # libraries, and the fakeram macros stay instances. A Yosys flatten of the whole netlist needs
-# about 10 GB, and Verilator needs more than 11 GB for its result. Yosys then proves one instance
-# of every converted cell type equal to its own model of the cell.
+# about 10 GB, and Verilator needs more than 11 GB for its result. Yosys then proves every cell
+# type of the netlist, alone and in a chain that becomes nested expressions, equal to its own
+# model of the cells.
 $(NETLIST_FLAT): $(NETLIST) scripts/netlist_flat.py
 	$(call require,yosys)
 	$(call require,python3)

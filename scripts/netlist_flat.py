@@ -243,20 +243,40 @@ class Writer:
 
 
 def write_sample(path, cells, kinds):
-    """One instance of every converted cell type, every pin a port, for an equivalence check."""
-    ports, instances = [], []
+    """Every converted cell type once with its pins as ports, and once more in a chain in which
+    each cell reads the one before, so that the chain is written as nested expressions."""
+    ports, wires, instances = [], [], []
+    previous = None
     for index, kind in enumerate(sorted(kinds)):
         cell = cells[kind]
+        clocks = {cell.inputs[clock] for _, clock, _ in cell.flops.values()}
         pins = [*cell.inputs.values(), *cell.outputs]
         ports += [(f"cell{index}_{pin}", pin in cell.outputs) for pin in pins]
-        connections = ",\n".join(f"    .{pin}(cell{index}_{pin})" for pin in pins)
-        instances.append(f"  {kind} \\cell{index}.{kind}  (\n{connections}\n  );\n")
+        connections = {pin: f"cell{index}_{pin}" for pin in pins}
+        instances.append((kind, f"cell{index}", connections))
+        data = [pin for pin in cell.inputs.values() if pin not in clocks]
+        if not data or len(cell.outputs) != 1:
+            continue
+        connections = {pin: f"chain{index}_{pin}" for pin in cell.inputs.values()}
+        ports += [(name, False) for pin, name in connections.items()
+                  if not (pin == data[0] and previous)]
+        if previous:
+            connections[data[0]] = previous
+        previous = f"link{index}"
+        wires.append(previous)
+        connections[next(iter(cell.outputs))] = previous
+        instances.append((kind, f"chain{index}", connections))
+    ports.append(("chain_out", True))
     with open(path, "w") as out:
         out.write(f"module ptg_cell_sample({', '.join(name for name, _ in ports)});\n")
         for name, output in ports:
             out.write(f"  {'output' if output else 'input'} {name};\n")
-        out.writelines(instances)
-        out.write("endmodule\n")
+        for wire in wires:
+            out.write(f"  wire {wire};\n")
+        for kind, name, connections in instances:
+            pins = ",\n".join(f"    .{pin}({net})" for pin, net in connections.items())
+            out.write(f"  {kind} \\{name}.{kind}  (\n{pins}\n  );\n")
+        out.write(f"  assign chain_out = {previous};\nendmodule\n")
 
 
 def main():
