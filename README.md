@@ -147,7 +147,7 @@ missing.
 
 | Target | Check |
 | --- | --- |
-| `make netlist-sim` | Yosys replaces every standard cell of the netlist by its Liberty function and flattens it, with the fakeram macros kept as instances. The top-level testbench is built with Verilator against that netlist and the macro models in `dv/models/`, with the sizes of the test's own build, which must equal those of the netlist. It runs `gate_random_1` (`NETLIST_TEST` selects another test of the list) with its normal checks against the reference model. |
+| `make netlist-sim` | Every standard cell of the netlist is written as an assignment of its Liberty function, as Yosys reads it from the libraries, and every flop as an always block. The output of a cell that only one other cell reads is written into that cell's expression, up to 48 nodes. The fakeram macros stay instances. Yosys first proves every cell type of the netlist, alone and in a chain that becomes nested expressions, equal to its own model of the cells. The top-level testbench is built with Verilator against the result and the macro models in `dv/models/`, with the sizes of the test's own build, which must equal those of the netlist. Verilator runs without its DFG passes, and the model is compiled without optimization after Verilator has ended, to keep the build within about 5 GB. It runs `gate_random_1` (`NETLIST_TEST` selects another test of the list) with its normal checks against the reference model. |
 | `make netlist-reset` | Icarus runs the netlist with the ASAP7 RVT cell models and the same macro models, with every flop X at the start and every input idle. `rst_n` is low for one clock edge, because the specification sets no minimum length. Every ready and valid output and `irq` must be low in reset and known in each of the 2,368 cycles after it, which cover the init sweep. |
 
 The bound checkers and cover modules are left out of the netlist build, because the modules they
@@ -337,8 +337,12 @@ insertion of the flops that drive these inputs in the block) has not been made.
   Layout per unit).
 - `make netlist-test` has not completed a run. Its synthesis of the reduced-size block (929,970
   cells, 126,002 flops and 85 macros) took 5,321 s wall on one shared core, 2,666 s of it in ABC,
-  and its reset check passed. The gate-level run of `gate_random_1` (`make netlist-sim`) has not
-  been built or run yet.
+  and its reset check passed. In `make netlist-sim` the conversion of that netlist took 80 s and
+  1 GB, and Verilator took about 14 minutes and 4.8 GB. The C++ model is 557 MB in 532 files,
+  and its first compile without optimization, on cores shared with other runs, stopped with 353 of
+  them compiled, so `gate_random_1` has not yet run on the netlist. The cell functions, alone and nested, are proven
+  against the libraries, but the conversion of the whole netlist is checked only by the
+  simulation itself.
 - In the reset check from X (`make netlist-reset`), 65 of the 85 macros see unknown `ce_in`,
   `we_in` and `addr_in` at the first clock edge after a reset of one edge, in the book, the
   lookup tables and the scope lists. The registered input stage of these RAM wrappers has no
