@@ -264,6 +264,8 @@ NETLIST_FLOW = $(ORFS) FLOW_VARIANT=reduced PTG_SIZE=reduced
 NETLIST = $(FLOW_DIR)/results/asap7/$(TOP)/reduced/1_2_yosys.v
 NETLIST_DIR = $(BUILD_DIR)/netlist
 NETLIST_FLAT = $(NETLIST_DIR)/ptg_gate_flat.v
+NETLIST_CELLS = $(NETLIST_DIR)/cells.json
+NETLIST_SAMPLE = $(NETLIST_DIR)/cell_sample
 NETLIST_TEST ?= gate_random_1
 NETLIST_TIMEOUT ?= 14400
 CELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -277,6 +279,10 @@ NETLIST_WAIVER = $(NETLIST_DIR)/netlist.vlt
 NETLIST_TB_SOURCES = $(NETLIST_WAIVER) $(filter %_pkg.sv,$(call sources,$(RTL_LIST))) \
 	$(NETLIST_FLAT) $(MODEL_LIST) $(filter-out %/ptg_free_list_fault.sv,$(file < dv/tb/files.f))
 
+# The model of the netlist is compiled without optimization, which takes a fraction of the time
+# and memory of -O1, and without the DFG passes, which hold a graph of the whole flat module.
+NETLIST_VERILATOR_FLAGS = -fno-dfg -MAKEFLAGS OPT_FAST=-O0
+
 .PHONY: netlist-test netlist-sim netlist-reset
 
 # The flow does not see a change of syn/config.mk, so its own synthesis results are removed first.
@@ -285,9 +291,14 @@ $(NETLIST): $(call sources,$(RTL_LIST)) syn/config.mk | flow-setup
 	@start=$$(date +%s); $(NETLIST_FLOW) synth && \
 	  echo "netlist: synthesis took $$(( $$(date +%s) - start )) s wall"
 
-# The cells become their Liberty functions and the fakeram macros stay instances.
-$(NETLIST_FLAT): $(NETLIST)
+# Every standard cell becomes an assignment of its Liberty function, which Yosys reads from the
+# libraries, and the fakeram macros stay instances. A Yosys flatten of the whole netlist needs
+# about 10 GB, and Verilator needs more than 11 GB for its result. Yosys then proves every cell
+# type of the netlist, alone and in a chain that becomes nested expressions, equal to its own
+# model of the cells.
+$(NETLIST_FLAT): $(NETLIST) scripts/netlist_flat.py
 	$(call require,yosys)
+	$(call require,python3)
 	mkdir -p $(NETLIST_DIR)
 	@libraries="$$($(NETLIST_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: *//p')"; \
 	test -n "$$libraries" || { echo "error: the flow gave no liberty files" >&2; exit 1; }; \
@@ -295,12 +306,23 @@ $(NETLIST_FLAT): $(NETLIST)
 	for file in $$libraries; do \
 	  test -f $$file || { echo "error: liberty file $$file is missing" >&2; exit 1; }; \
 	  case $$file in \
-	    */fakeram7_*) script="$$script read_liberty -lib $$file;";; \
+	    */fakeram7_*) ;; \
 	    *) script="$$script read_liberty -ignore_miss_func $$file;";; \
 	  esac; \
 	done; \
-	yosys -q -l $(NETLIST_DIR)/flatten.log -p "$$script read_verilog $(NETLIST); \
-	  hierarchy -check -top $(TOP); flatten -noscopeinfo; opt_clean; stat; write_verilog -noattr $@.tmp"
+	yosys -q -l $(NETLIST_DIR)/cells.log -p "$$script proc; write_json $(NETLIST_CELLS)" && \
+	python3 scripts/netlist_flat.py --cells $(NETLIST_CELLS) --sample $(NETLIST_SAMPLE).v \
+	  --output $@.tmp $(NETLIST) && \
+	python3 scripts/netlist_flat.py --cells $(NETLIST_CELLS) --output $(NETLIST_SAMPLE)_flat.v \
+	  $(NETLIST_SAMPLE).v > /dev/null && \
+	yosys -q -l $(NETLIST_DIR)/cells_equiv.log -p "$$script read_verilog $(NETLIST_SAMPLE).v; \
+	  hierarchy -top ptg_cell_sample; flatten; rename ptg_cell_sample gold; \
+	  read_verilog $(NETLIST_SAMPLE)_flat.v; rename ptg_cell_sample gate; proc; opt_clean; \
+	  equiv_make gold gate equiv; hierarchy -top equiv; equiv_simple -seq 2; equiv_induct; \
+	  equiv_status -assert" || \
+	  { echo "error: the cell functions differ from the libraries, see $(NETLIST_DIR)/cells_equiv.log" >&2; \
+	    exit 1; }
+	@grep -h "proven and" $(NETLIST_DIR)/cells_equiv.log
 	mv $@.tmp $@
 
 netlist-test:
@@ -324,11 +346,12 @@ netlist-sim: $(NETLIST_FLAT)
 	printf '`verilator_config\nlint_off -rule PINNOTFOUND -file "*/tb_ptg_gate.sv" %s\n' \
 	  '-match "Parameter not found: *"' > $(NETLIST_WAIVER); \
 	echo "gate_netlist tb_ptg_gate $(subst $(space),$(comma),$(strip $(NETLIST_TB_SOURCES))) \
-	  -DPTG_ASAP7_MACROS $$sizes" > $(NETLIST_DIR)/builds.txt; \
+	  -DPTG_ASAP7_MACROS $(NETLIST_VERILATOR_FLAGS) $$sizes" > $(NETLIST_DIR)/builds.txt; \
 	awk -v test=$(NETLIST_TEST) '$$1 == test { $$1 = "netlist_" test; $$2 = "gate_netlist"; print }' \
 	  dv/tests/list.txt > $(NETLIST_DIR)/list.txt
 	+@python3 scripts/run_tests.py --build-dir $(NETLIST_DIR)/sim --builds $(NETLIST_DIR)/builds.txt \
-	  --list $(NETLIST_DIR)/list.txt --no-coverage --jobs $(JOBS) --timeout $(NETLIST_TIMEOUT) && \
+	  --list $(NETLIST_DIR)/list.txt --no-coverage --compile-apart --jobs $(JOBS) \
+	  --timeout $(NETLIST_TIMEOUT) && \
 	  echo "netlist-sim: PASS $(NETLIST_TEST) on the netlist" || \
 	  { echo "netlist-sim: FAIL $(NETLIST_TEST) on the netlist"; exit 1; }
 
