@@ -373,14 +373,13 @@ reduced sizes or a group yet.
   them compiled, so `gate_random_1` has not yet run on the netlist. The cell functions, alone and nested, are proven
   against the libraries, but the conversion of the whole netlist is checked only by the
   simulation itself.
-- In the reset check from X (`make netlist-reset`), 65 of the 85 macros see unknown `ce_in`,
-  `we_in` and `addr_in` at the first clock edge after a reset of one edge, in the book, the
-  lookup tables and the scope lists, so a macro could write an unknown entry there before the init
-  sweep rewrites every entry. The registered input stage of the RAM wrapper has no reset. A reset
-  of those enables passed the RAM, lookup, book, lists, walker and gate reset tests and the
-  free-list proof, but it changed the random stimulus of `book_full_size` (the wrapper's
-  simulation noise and the testbenches draw from one generator), which then missed a case the
-  testbench requires, so it is not in the RTL yet. Longer resets have not been run.
+- In the reset check from X (`make netlist-reset`) of the earlier reduced netlist, 65 of the 85
+  macros saw unknown `ce_in`, `we_in` and `addr_in` at the first clock edge after a reset of one
+  edge, because the registered input stage of the RAM wrapper had no reset. That stage now resets
+  its enables, and the book testbench aims part of its traffic at its rare cases, so that its
+  must-hit bins no longer depend on the random stream that the RAM models share. The reset check
+  has not been run on a netlist with that reset, because Icarus ran out of memory on the shared
+  machine in all three attempts. Longer resets have not been run.
 - A unit laid out alone takes its inputs from ports with the block's 60 ps minimum input delay,
   while the propagated clock reaches its flops about 290 ps after the clock port. The flow
   therefore puts hold buffers on almost every input (4,490 in the checks unit), which the unit
