@@ -149,6 +149,7 @@ module ptg_ram_sp #(
           end
         end
 
+        (* keep *)
         always_ff @(posedge clk) begin
           wdata_q <= wdata;
         end
