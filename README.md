@@ -173,7 +173,7 @@ than X, and the Verilator run has no X at all.
 | Cancel interval of a global pass over 64 sessions of one live order each, and of an account pass over one order in each of the 64 sessions, default sizes | one cancel every 8 cycles | 8.000 cycles over 63 intervals in both, every cancel at exactly the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of the walker alone, the builder taking cancel k at the first + 8k and the order store free two cycles in six: 64 sessions of one order, one order in each session under one account, session, account and global passes over a full book of 4,096 orders, a global pass that meets a bad session head and goes on as a scan, and a global scan after a list parity error | one cancel every 8 cycles | 8.00 cycles mean and 8 longest in every shape, no cancel later than the first + 8k | `make test` (`cancel_gen_shapes`) |
-| Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +500.7 ps, 0 of 200,690 endpoints failing, 0 slew or capacitance violations, 1,082,665 cells and 1,008 macros, on the RTL with the checks unit's negation after a register and before the extractor split, the tree-shaped find-first encoder and the parity-log fix. The worst path is still that negation, now from register to register (33 levels, 2,039.8 ps). The run took 12,578 s wall, most of it one ABC mapping run. The RTL before the kill unit was split gave +445.1 ps | `make synth`, `make sta` |
+| Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +441.3 ps, 0 of 196,130 endpoints failing, 1,079,194 cells and 1,008 macros, on the current RTL before the keep of the RAM wrapper's write data copies. That run has 722 pins over the slew limit and 722 over the capacitance limit, all on write data copies of the RAM wrapper's row groups that Yosys merged because their keep was lost when the enables gained a reset. The keep is back and the full-size run has not been repeated. The worst path is still the checks unit's negation of the notional limit, register to register (35 levels, 2,110.1 ps). Synthesis took 11,209 s and timing 145 s wall. The RTL before the extractor split gave +500.7 ps with no slew or capacitance violation | `make synth`, `make sta` |
 | Control outputs of the reduced-size netlist after a reset of one edge from X, idle inputs, ASAP7 RVT cell models | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it, `s_order_tready` first high 2,052 cycles after reset. Synthesis 5,321 s, Icarus build 200 s and run 1,240 s wall on one shared core | `make netlist-reset` |
 | Line coverage of the RTL units, whole block | 90% | 100.0%, 908 of 908 points (11 lines and the branches of 1 line left out with reasons), merged over the 144 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
 | Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,329 of 1,330 points, same run | `make ci` (coverage phase) |
@@ -359,9 +359,11 @@ reduced sizes or a group yet.
   48-byte message in 13 cycles at full load), and a cancel image of 57 bytes or more holds
   released messages back until the pass ends, as the specification states.
 - Timing of the whole block is measured after synthesis only, without placement, wire delay or a
-  clock tree (`make synth`, `make sta`, about three and a half hours, see Measured results), and
-  not yet on the latest RTL. The area table per unit comes from an older RTL. Only the units in
-  the layout table have been laid out, and only the verdict unit has passed (see Layout per unit).
+  clock tree (`make synth`, `make sta`, about three hours, see Measured results). The last run
+  has 722 slew and 722 capacitance violations on RAM write data copies that synthesis merged
+  because they had lost their keep. The keep is restored in the RTL, and the full-size run has not
+  been repeated with it. Only the units in the layout table have been laid out, and the verdict,
+  framer and hold line units have passed (see Layout per unit).
 - The checks unit has not finished a layout after two attempts. Its best figure is the second
   run's +412.2 ps worst setup slack at WC after global routing, with no hold violation, and its
   detailed routing was stopped twice when the machine ran out of memory (`make pnr UNIT=checks`).
