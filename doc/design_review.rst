@@ -207,7 +207,7 @@ failing cases and fixed in the plan.
      - The compare is formed by the sign of a carry-save difference beside the subtract, and the
        candidate side is computed a cycle earlier, so C0 only selects.
      - ``make synth`` and ``make sta`` (no failing endpoint after synthesis, without placement,
-       on the RTL before the extractor split, see Ortona-PTR, Known issues).
+       on the current RTL, see Ortona-PTR, Known issues).
    * - S6
      - A host write with injected parity is forwarded to an order 2 cycles later without its parity
        error, and a repairing write leaves a stale one.
