@@ -129,7 +129,8 @@ times of its own, the CPU seconds in `dv/tests/times.txt` serve as weights, and
 coverage per RTL unit and for the block and checks the cover points of the test plan. It fails
 under 90% of lines or of branches for the block, when a cover point is never hit, or when an entry
 of `dv/cover/exclusions.txt` matches no line of its file or more than one. `make mutants-equiv`
-runs the equivalence proofs of the mutant rows marked equivalent (eqy, outside CI).
+runs the equivalence proofs of the mutant rows marked equivalent (eqy), and `make mutants` runs
+them after the mutants, so they are part of CI.
 
 `make book-full` runs the BOOK_FULL measurement alone. The flow targets need `FLOW_HOME` set to the
 `flow` folder of the OpenROAD flow scripts. `make synth` runs the ASAP7 flow through
