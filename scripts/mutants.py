@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Draw one-line RTL mutants into the mutant table, run them against their tests and prove
-equivalent ones with eqy."""
+equivalent ones with eqy or SymbiYosys."""
 
 import argparse
 import hashlib
@@ -22,6 +22,8 @@ COLUMNS = ("id", "file", "line", "class", "operator", "old", "new", "test", "sta
 STATUSES = ("pending", "must-kill", "waived", "equivalent")
 WAIVER_LIMIT = 2
 COPIED = ("rtl", "dv", "scripts")
+PROOF_RESULTS = {"PASS": "proved", "FAIL": "failed", "UNKNOWN": "undecided", "TIMEOUT": "time-out",
+                 "ERROR": "error"}
 
 # fault operators, tried in this order from a per-line rotation
 OPERATORS = (
@@ -592,11 +594,16 @@ def run(args):
         sys.exit(1)
 
 
-def prove_row(row, build, timeout, jobs):
-    """Run the row's eqy proof, the original sources as gold and the faulty copy as gate."""
-    config = os.path.join(ROOT, "dv", "mutants", "equiv", f"{row['id']}.eqy")
-    if not os.path.isfile(config):
-        return "no-proof", f"{os.path.relpath(config, ROOT)} is missing"
+def prove_row(row, build, timeout, tokens):
+    """Prove the row's fault equivalent, with the original sources in gold/ and a copy with the
+    fault in gate/, by eqy or SymbiYosys, whichever configuration the row has."""
+    folder = os.path.join(ROOT, "dv", "mutants", "equiv")
+    configs = [name for name in (row["id"] + ".eqy", row["id"] + ".sby")
+               if os.path.isfile(os.path.join(folder, name))]
+    if len(configs) != 1:
+        found = " and ".join(configs) if configs else f"no {row['id']}.eqy or {row['id']}.sby"
+        return "no-proof", f"{found} in {os.path.relpath(folder, ROOT)}, one is needed"
+    config = os.path.join(folder, configs[0])
     work = os.path.join(build, row["id"])
     copy_sources(os.path.join(work, "gold"))
     copy_sources(os.path.join(work, "gate"))
@@ -604,21 +611,28 @@ def prove_row(row, build, timeout, jobs):
     if gone:
         return "line-gone", gone
 
+    # eqy leaves a file named after its result in its folder, sby writes the result to status
+    tool = "eqy" if config.endswith(".eqy") else "sby"
+    command = [tool, "-f", "-d", tool, config] + (["-j", "1"] if tool == "eqy" else [])
     start = time.monotonic()
-    status, output = communicate(["eqy", "-f", "-j", str(jobs), "-d", "eqy", config], work,
-                                 timeout, None, ())
+    status, output = execute(command, work, timeout, tokens)
     seconds = time.monotonic() - start
-    with open(os.path.join(work, "eqy.log"), "w") as handle:
+    log = os.path.join(work, f"{tool}.log")
+    with open(log, "w") as handle:
         handle.write(output)
     if status is None:
-        return "time-out", f"after {seconds:.0f} s"
-    # eqy leaves a file named after its result in the work directory
-    found = [name for name in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR")
-             if os.path.isfile(os.path.join(work, "eqy", name))]
-    verdict = found[0] if len(found) == 1 else "ERROR"
+        return "time-out", f"after {seconds:.0f} s, log {log}"
+    found = []
+    status_path = os.path.join(work, "sby", "status")
+    if tool == "eqy":
+        found = [name for name in PROOF_RESULTS if os.path.isfile(os.path.join(work, "eqy", name))]
+    elif os.path.isfile(status_path):
+        with open(status_path) as handle:
+            found = handle.read().split()[:1]
+    verdict = found[0] if len(found) == 1 and found[0] in PROOF_RESULTS else "ERROR"
     if status != 0 and verdict == "PASS":
         verdict = "ERROR"
-    return verdict, f"{seconds:.0f} s, log {os.path.join(work, 'eqy.log')}"
+    return PROOF_RESULTS[verdict], f"{tool}, {seconds:.0f} s, log {log}"
 
 
 def equiv(args):
@@ -626,13 +640,16 @@ def equiv(args):
     if not selected:
         sys.exit("no equivalent rows in the table")
     build = os.path.abspath(args.build_dir)
-    outcomes = [(row, *prove_row(row, build, args.timeout, max(1, args.jobs)))
-                for row in selected]
-    for row, verdict, detail in outcomes:
+    jobs = max(1, args.jobs)
+    tokens = runner.Tokens(jobs)
+    with ThreadPoolExecutor(jobs) as pool:
+        futures = [pool.submit(prove_row, row, build, args.timeout, tokens) for row in selected]
+        outcomes = [(row, *future.result()) for row, future in zip(selected, futures)]
+    for row, result, detail in outcomes:
         place = f"{os.path.basename(row['file'])}:{row['line']}"
-        print(f"{row['id']:6} {row['status']:10} {place:28} {verdict:10} {detail}")
-    passed = sum(verdict == "PASS" for _, verdict, _ in outcomes)
-    print(f"equivalence proofs: {passed} of {len(outcomes)} pass")
+        print(f"{row['id']:6} {row['status']:10} {place:28} {result:10} {detail}")
+    passed = sum(result == "proved" for _, result, _ in outcomes)
+    print(f"equivalence proofs: {passed} of {len(outcomes)} proved")
     if passed != len(outcomes):
         sys.exit(1)
 
@@ -662,7 +679,7 @@ def main():
     running.add_argument("--cache-dir", help="ccache folder, shared with the test builds "
                          "(default: ccache in the build folder)")
 
-    proving = commands.add_parser("equiv", help="prove equivalent rows with eqy")
+    proving = commands.add_parser("equiv", help="prove equivalent rows with eqy or SymbiYosys")
     proving.add_argument("--ids", action="append", default=[])
     proving.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     proving.add_argument("--timeout", type=float, default=3600, help="wall clock per row, s")
