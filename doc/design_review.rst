@@ -512,7 +512,7 @@ same form. They change no rule of the specification.
        ``throttle_1``, because no unit reads that bit.
      - low
      - None in the RTL. The row is proved equivalent.
-     - ``make mutants-equiv``.
+     - ``make mutants-equiv`` (run by ``make mutants`` in CI).
 
 A read of the specification against the RTL found the fault below.
 

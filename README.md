@@ -180,7 +180,7 @@ than X, and the Verilator run has no X at all.
 | Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,329 of 1,330 points, same run | `make ci` (coverage phase) |
 | Cover points of the test plan hit | all | 84 of 84, same run | `make ci` (coverage phase) |
 | Formal proofs at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in Formal Proofs, Proofs) | every proof passes | 9 of 9 pass, the longest (sequencer, pdr) in 79 s on two cores | `make formal` (static phase of `make ci`) |
-| Planted RTL faults caught | all must-kill rows | 51 of 51 must-kill rows killed. The table holds 54 rows, 27 in control logic: 51 must-kill, m021 waived (it survives `book_1`, see Known issues) and m025 and m042 proved equivalent | `make mutants` (mutation phase of `make ci`), `make mutants-equiv` |
+| Planted RTL faults caught | all must-kill rows | The table holds 58 rows, 31 in control logic: 55 must-kill and 3 proved equivalent (m021, m025, m042), none waived. The equivalence proofs passed 3 of 3 in 256 s wall on two cores. The must-kill rows m001 to m058 were killed in the last full CI run (51 of 51), and the four rows that came back (m059 to m062) by their tests in `scripts/mutants.py run` | `make mutants` (mutation phase of `make ci`, which also runs `make mutants-equiv`) |
 
 The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
 random multi-session tests (`gate_random_1` to `gate_random_3`, both layouts, random egress
@@ -423,13 +423,11 @@ reduced sizes or a group yet.
   host port it reads every entry the run wrote and 2,000 random entries of each table at those two
   points, because a host read of every entry would take most of the run. `book_1` and `book_2`
   read every entry through the host port at reduced sizes.
-- Mutant row m021 (the last report-queue position loaded out of range after a pop) stays waived
-  with its reason in the mutant table. Its eqy proof (`scripts/mutants.py equiv --ids m021`)
-  compares the queue head only while a report is queued and keeps pushes and pops to the bound
-  checker's rules, and abc pdr proved 2 of the 15 parts of the head and did not finish the others.
-  Rows m025 and m042 are proved equivalent by `make mutants-equiv`, at small sizes, m025 only when
-  pushes and pops wait for the free list's `init_done`. The bank bit that m042 changes is an
-  interface field that the throttle's own account store never reads.
+- The equivalence proofs of mutant rows m021, m025 and m042 run at small sizes (m025 with eight
+  order slots, m042 with four accounts) or at the design's queue depth of four (m021), and each
+  keeps its unit's inputs to the rules of the enclosing unit (see Mutants, Equivalence proofs).
+  The bank bit that m042 changes is an interface field that the throttle's own account store never
+  reads.
 - The free-list and egress proofs are bounded (depths 40, 40 and 18 after reset), and no proof
   covers liveness, a second reset, parity errors or the egress drain strobes (see Formal Proofs,
   Limits).
