@@ -180,7 +180,7 @@ than X, and the Verilator run has no X at all.
 | Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,329 of 1,330 points, same run | `make ci` (coverage phase) |
 | Cover points of the test plan hit | all | 84 of 84, same run | `make ci` (coverage phase) |
 | Formal proofs at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in Formal Proofs, Proofs) | every proof passes | 9 of 9 pass, the longest (sequencer, pdr) in 79 s on two cores | `make formal` (static phase of `make ci`) |
-| Planted RTL faults caught | all must-kill rows | The table holds 58 rows, 31 in control logic: 55 must-kill and 3 proved equivalent (m021, m025, m042), none waived. The equivalence proofs passed 3 of 3 in 256 s wall on two cores. The must-kill rows m001 to m058 were killed in the last full CI run (51 of 51), and the four rows that came back (m059 to m062) by their tests in `scripts/mutants.py run` | `make mutants` (mutation phase of `make ci`, which also runs `make mutants-equiv`) |
+| Planted RTL faults caught | all must-kill rows | The table holds 58 rows, 31 in control logic: 55 must-kill and 3 proved equivalent (m021, m025, m042), none waived. The equivalence proofs passed 3 of 3 in 256 s wall on two cores. 55 of 55 must-kill rows were killed in the mutation phase of a clean-clone `.ci/run` on six cores (before m021 was proved it still survived there as a waived row) | `make mutants` (mutation phase of `make ci`, which also runs `make mutants-equiv`) |
 
 The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
 random multi-session tests (`gate_random_1` to `gate_random_3`, both layouts, random egress
