@@ -162,6 +162,7 @@ EQUIV_TIMEOUT ?= 3600
 mutants-equiv:
 	$(call require,python3)
 	$(call require,eqy)
+	$(call require,sby)
 	python3 scripts/mutants.py equiv --build-dir $(BUILD_DIR)/mutants-equiv --jobs $(JOBS) \
 	  --timeout $(EQUIV_TIMEOUT)
 
