@@ -1136,8 +1136,9 @@ or an index out of range, or before the init sweep ends, has no effect and answe
      - RO
      - [0] kill bit of that account
 
-Counters are 32 bits and wrap. Reserved bits read as zero and writes to them are ignored. A
-write-only register reads as zero with ``OKAY``. Offsets 0x100 to 0x1FF that are not listed read as
+Reset clears every register other than ``ID``, ``VERSION`` and ``FEATURES`` to zero, including
+the staging window. Counters are 32 bits and wrap. Reserved bits read as zero and writes to them
+are ignored. A write-only register reads as zero with ``OKAY``. Offsets 0x100 to 0x1FF that are not listed read as
 zero with ``OKAY``, and a write to them answers ``SLVERR``. ``STATUS.ACTIVE_BANK`` shows the bank
 that a message starting in the cycle of the read would use.
 
