@@ -106,8 +106,8 @@ it names is in the CI list.
      - high
      - One cancel image and cancel template per layout (four), selected by the ``LAYOUT`` of the
        order's session. The same field restricts template matching to the session's layout.
-     - Template matching by layout runs in ``gate_random_1`` to ``gate_random_3`` with two
-       layouts. ``gate_cancel_layouts`` (a global pass over sessions of both layouts, each cancel
+     - Template matching by layout runs in ``gate_random_1`` to ``gate_random_3`` with three
+       layouts (0 and 1 from the layout files, and a random layout 2 on sessions 60 to 63). ``gate_cancel_layouts`` (a global pass over sessions of both layouts, each cancel
        parsed by the exchange model in its own layout), the cancel-builder unit tests.
    * - R2
      - One bit flips in a scope-list link of session 5, which holds 1,000 live orders. The walker
