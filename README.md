@@ -86,14 +86,14 @@ Built and tested:
 | `doc/` | interface specification (`interface.rst`) with its generated hash rows (`hash_rows.inc`), state-core design (`state_core.rst`), design review (`design_review.rst`), test plan (`test_plan.rst`) and formal proofs (`formal.rst`) |
 | `syn/` | ASAP7 flow configuration with its table of layout units, clock and port constraints, timing script, layout report script, hold-repair script, elaboration script |
 | `sw/` | C register header |
-| `scripts/` | test runner, coverage report, formal proof runner, mutation flow, per-unit area table, layout report check, hash table generator, register header check |
+| `scripts/` | test runner, coverage report, formal proof runner, mutation flow, per-unit area table, layout report check, netlist conversion of `make netlist-sim`, hash table generator, register header check |
 | `.ci/` | CI entry script `run` |
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with ABC and
-Yices, Python 3, ccache, and the OpenROAD flow scripts for synthesis and layout. The test command
-is:
+The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with ABC,
+Yices and Bitwuzla, eqy, Python 3, ccache, the OpenROAD flow scripts for synthesis, timing and
+layout, and Icarus Verilog for the netlist reset check. The test command is:
 
 ```
 make ci
@@ -106,7 +106,7 @@ jobs that one phase leaves idle go to the others:
 | --- | --- |
 | static | `make lint` (Verilator `-Wall` and slang on the default build, the build with every optional feature left out and the synthesis view with the SRAM macro models, and Verible on every RTL and checker source), `make elab` (Yosys reads the whole design and fails on latches, combinational loops, undriven or multiply driven nets) and `make formal` (the SymbiYosys proofs of the hold line, FIFO, free list, sequencer and egress, one line per proof) |
 | test | `make test`: the check of `sw/ptg_regs.h` against the register map and reason codes of the interface specification, then the unit and top-level tests of `dv/tests/list.txt` |
-| mutants | `make mutants`: every must-kill and waived row of the mutant table, each applied to a copy and run against its test |
+| mutants | `make mutants`: every must-kill and waived row of the mutant table, each applied to a copy and run against its test, then `make mutants-equiv` on the rows marked equivalent |
 | coverage | `make coverage-report` on the data of the test phase, after it |
 
 Every phase runs even when another fails, the wall and CPU time of each phase and the five longest
@@ -129,8 +129,9 @@ times of its own, the CPU seconds in `dv/tests/times.txt` serve as weights, and
 coverage per RTL unit and for the block and checks the cover points of the test plan. It fails
 under 90% of lines or of branches for the block, when a cover point is never hit, or when an entry
 of `dv/cover/exclusions.txt` matches no line of its file or more than one. `make mutants-equiv`
-runs the equivalence proofs of the mutant rows marked equivalent (eqy), and `make mutants` runs
-them after the mutants, so they are part of CI.
+runs the equivalence proofs of the mutant rows marked equivalent, with eqy or, for a row that has
+a SymbiYosys configuration (m021), with sby. `make mutants` runs them after the mutants, so they
+are part of CI.
 
 `make book-full` runs the BOOK_FULL measurement alone. The flow targets need `FLOW_HOME` set to the
 `flow` folder of the OpenROAD flow scripts. `make synth` runs the ASAP7 flow through
@@ -183,7 +184,7 @@ than X, and the Verilator run has no X at all.
 | Planted RTL faults caught | all must-kill rows | The table holds 58 rows, 31 in control logic: 55 must-kill and 3 proved equivalent (m021, m025, m042), none waived. The equivalence proofs passed 3 of 3 in 256 s wall on two cores. 55 of 55 must-kill rows were killed in the mutation phase of a clean-clone `.ci/run` on six cores (before m021 was proved it still survived there as a waived row) | `make mutants` (mutation phase of `make ci`, which also runs `make mutants-equiv`) |
 
 The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
-random multi-session tests (`gate_random_1` to `gate_random_3`, both layouts, random egress
+random multi-session tests (`gate_random_1` to `gate_random_3`, three layouts, random egress
 ready). In the state-core random tests (`gate_state_random_1` to `gate_state_random_4`) the
 exchange model answers every released message with acks, partial and full fills, unsolicited
 cancels, rejects and replace replies after random delays, and after each run the account exposure,
@@ -202,10 +203,12 @@ Review at the egress.
 ### CI time
 
 `.ci/run` on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1 bash .ci/run`),
-took 82.1 minutes (4,927 s wall) on the test list as it stands and passed: 9 of 9 proofs, 51 of 51
-must-kill mutants killed, 144 tests passed and 0 failed, and the coverage report passed. The
-other six cores of the machine ran a full-size synthesis, two layouts and a second CI run at the
-same time, and in its first hour other test builds shared its two cores. The best figure so far is
+took 82.1 minutes (4,927 s wall) and passed: 9 of 9 proofs, 51 of 51 must-kill mutants killed,
+144 tests passed and 0 failed, and the coverage report passed. It has not been repeated since
+the list gained `gate_held_write_staging` and `gate_held_write_staging_two_commits` and the
+mutant table four must-kill rows (55 now). The other six cores of the machine ran a full-size
+synthesis, two layouts and a second CI run at the same time, and in its first hour other test
+builds shared its two cores. The best figure so far is
 69.4 minutes (4,165 s wall, 8,273 CPU seconds), measured the same way on a quieter machine with
 two tests fewer. The aim is under 60 minutes, and the CI limit is 120 minutes (see Known issues).
 CPU seconds are user time.
@@ -393,7 +396,7 @@ reduced sizes or a group yet.
   wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack (`make
   synth`, `make sta`), but placement may change that.
 - `.ci/run` pinned to two cores takes 69.4 minutes and 8,273 CPU seconds at best (see CI time), and
-  82.1 minutes on the current list on a loaded machine, past the 60 minutes aimed at, though inside
+  82.1 minutes on a loaded machine on the list of that run, past the 60 minutes aimed at, though inside
   the 120 minutes a CI run may take. The 69.4 minutes are the best figure after two attempts. The code before ccache and the book testbench rework took 2 hours 43 minutes
   on two cores and failed, with `book_full_size` past its time-out. The three top-level builds
   take 2,714 CPU seconds, gcc on about 47 MB of C++ each, and the top-level runs most of the rest.
