@@ -3,6 +3,7 @@ MAKEFLAGS += --no-print-directory
 BUILD_DIR ?= $(CURDIR)/build
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
+BUILD_TIMEOUT ?= 3600
 
 TOP := ptg_gate
 RTL_LIST ?= rtl/ptg_gate.f
@@ -109,7 +110,7 @@ $(addprefix elab-,$(BUILDS)): elab-%: rtl-list
 # mutants share
 CACHE_DIR = $(BUILD_DIR)/ccache
 RUN_TESTS = python3 scripts/run_tests.py --build-dir $(BUILD_DIR)/sim --cache-dir $(CACHE_DIR) \
-	--jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	--jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT)
 
 test:
 	$(call require,python3)
@@ -352,7 +353,7 @@ netlist-sim: $(NETLIST_FLAT)
 	  dv/tests/list.txt > $(NETLIST_DIR)/list.txt
 	+@python3 scripts/run_tests.py --build-dir $(NETLIST_DIR)/sim --builds $(NETLIST_DIR)/builds.txt \
 	  --list $(NETLIST_DIR)/list.txt --no-coverage --compile-apart --jobs $(JOBS) \
-	  --timeout $(NETLIST_TIMEOUT) && \
+	  --timeout $(NETLIST_TIMEOUT) --build-timeout $(NETLIST_TIMEOUT) && \
 	  echo "netlist-sim: PASS $(NETLIST_TEST) on the netlist" || \
 	  { echo "netlist-sim: FAIL $(NETLIST_TEST) on the netlist"; exit 1; }
 

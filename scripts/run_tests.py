@@ -8,6 +8,7 @@ import re
 import select
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -170,7 +171,7 @@ def execute(command, cwd, stdout, stderr, timeout=None, tokens=None, env=None):
 
     def stop():
         expired.append(True)
-        os.killpg(process.pid, 9)
+        kill_group(process.pid)
 
     timer = threading.Timer(timeout, stop) if timeout else None
     if timer:
@@ -179,9 +180,30 @@ def execute(command, cwd, stdout, stderr, timeout=None, tokens=None, env=None):
     process.returncode = os.waitstatus_to_exitcode(status)
     if timer:
         timer.cancel()
+    # Kill what is left of the group, because a leader killed by a signal leaves its children
+    # running (Verilator its make).
+    kill_group(process.pid)
     timed_out = bool(expired)
     cpu = usage.ru_utime + usage.ru_stime
     return None if timed_out else process.returncode, time.monotonic() - start, cpu
+
+
+def kill_group(leader):
+    try:
+        os.killpg(leader, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def failure(status, timeout):
+    """Why a command failed, from the status that execute returns, or None when it passed."""
+    if status is None:
+        return f"time-out after {timeout:g} s"
+    if status < 0:
+        return f"killed by signal {-status}"
+    if status != 0:
+        return f"exit status {status}"
+    return None
 
 
 def compiler_cache(cache_dir):
@@ -195,7 +217,7 @@ def compiler_cache(cache_dir):
                 CCACHE_NOHASHDIR="1")
 
 
-def build(name, spec, build_dir, tokens, coverage, cache, apart=False):
+def build(name, spec, build_dir, tokens, coverage, cache, timeout, apart=False):
     out = os.path.join(build_dir, name)
     os.makedirs(out, exist_ok=True)
     flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
@@ -216,11 +238,14 @@ def build(name, spec, build_dir, tokens, coverage, cache, apart=False):
             log.write(shlex.join(step) + "\n")
             log.flush()
             status, step_wall, step_cpu = execute(step, ROOT, log, subprocess.STDOUT,
-                                                  tokens=tokens, env=cache)
+                                                  timeout - wall, tokens, cache)
             wall, cpu = wall + step_wall, cpu + step_cpu
             if status != 0:
                 break
-    return status == 0, wall, cpu
+        reason = failure(status, timeout)
+        if reason:
+            log.write(f"build failed, {reason}\n")
+    return reason, wall, cpu
 
 
 def run(name, test, build_dir, timeout):
@@ -244,14 +269,9 @@ def run(name, test, build_dir, timeout):
     lines = [line.strip() for line in stdout.splitlines()]
     lines = [line for line in lines if line and not TRAILER.match(line)]
     last = lines[-1] if lines else ""
-    if status is None:
-        reason = f"time-out after {timeout:g} s"
-    elif status != 0:
-        reason = f"exit status {status}"
-    elif last != "TEST PASSED":
+    reason = failure(status, timeout)
+    if reason is None and last != "TEST PASSED":
         reason = f"last line {last!r}" if last else "no output"
-    else:
-        reason = None
     with open(os.path.join(work, "test.log"), "w") as log:
         log.write(shlex.join(command) + "\n" + stdout + stderr)
     return reason, wall, cpu
@@ -342,7 +362,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "sim"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=float, default=600)
+    parser.add_argument("--timeout", type=float, default=600, help="wall clock per run, s")
+    parser.add_argument("--build-timeout", type=float, default=3600,
+                        help="wall clock per build, s")
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "list.txt"))
     parser.add_argument("--builds", default=os.path.join(ROOT, "dv", "tests", "builds.txt"))
     parser.add_argument("--times", default=os.path.join(ROOT, "dv", "tests", "times.txt"),
@@ -381,7 +403,7 @@ def main():
     scheduler = Scheduler(builds, selected, {**weights, **history})
     cache = compiler_cache(os.path.abspath(args.cache_dir or os.path.join(build_dir, "ccache")))
     tokens = Tokens(jobs)
-    results, times, output = {}, {}, threading.Lock()
+    results, times, broken, output = {}, {}, {}, threading.Lock()
     started = time.monotonic()
 
     def report(line):
@@ -406,17 +428,18 @@ def main():
 
     def perform(kind, name):
         if kind == "build":
-            built, wall, cpu = build(name, builds[name], build_dir, tokens, args.coverage, cache,
-                                     args.compile_apart)
+            reason, wall, cpu = build(name, builds[name], build_dir, tokens, args.coverage, cache,
+                                      args.build_timeout, args.compile_apart)
             times[f"build {name}"] = (wall, cpu)
-            state = "built" if built else "BUILD FAILED"
-            report(f"{state:12} {name} ({wall:.0f} s, {cpu:.0f} s CPU)")
             ours = [test for test, spec in selected.items() if spec["build"] == name]
-            if built:
+            if reason is None:
+                report(f"{'built':12} {name} ({wall:.0f} s, {cpu:.0f} s CPU)")
                 scheduler.done([("run", test) for test in ours])
                 return
+            broken[name] = reason
+            report(f"BUILD FAILED {name}: {reason} ({wall:.0f} s, {cpu:.0f} s CPU)")
             for test in ours:
-                results[test] = f"build {name} failed"
+                results[test] = f"build {name} failed, {reason}"
                 report(f"FAIL  {test}: {results[test]}")
             scheduler.done(dropped=len(ours))
             return
@@ -472,6 +495,8 @@ def main():
     summary = f"{len(required) - len(failed)} passed, {len(failed)} failed"
     with open(os.path.join(build_dir, "summary.txt"), "w") as handle:
         handle.write(summary + "\n")
+    for name, reason in sorted(broken.items()):
+        print(f"build {name} failed: {reason}")
     print(f"known issues: {len(known)} run, {len(known_failing)} failing")
     print(summary)
     if failed or (args.only and known_failing):

@@ -125,6 +125,11 @@ times of its own, the CPU seconds in `dv/tests/times.txt` serve as weights, and
 `scripts/run_tests.py --save-times` rewrites that table from the last `make test` in `build/`
 (`--build-dir` names the `sim` folder of another build folder).
 
+A run is stopped after `TEST_TIMEOUT` seconds of wall clock (600) and a build after
+`BUILD_TIMEOUT` seconds (3600, about four times the CPU time of `gate_default`, the longest build,
+in the CI run below). Either is killed with its whole process group and counts as failed, as does a
+build or run ended by a signal, and every test of a failed build fails with the build's reason.
+
 `make coverage` runs the tests and then `make coverage-report`, which reports line and branch
 coverage per RTL unit and for the block and checks the cover points of the test plan. It fails
 under 90% of lines or of branches for the block, when a cover point is never hit, or when an entry
@@ -400,8 +405,9 @@ reduced sizes or a group yet.
   C++ optimization below -O1 makes the runs several times slower, so it does not pay. The unit
   testbenches of the units that are not among the hardest have not been folded into top-level
   tests, because their mutant rows would then need top-level builds and runs.
-- A mutant that runs into its wall-clock limit is killed with its whole process group, and the
-  jobserver tokens that its build held are lost, so the rest of `make ci` runs with fewer jobs.
+- A mutant or a test build that runs into its wall-clock limit is killed with its whole process
+  group, and the jobserver tokens that its make held are lost, so the rest of `make ci` runs with
+  fewer jobs.
 - State read-back is compared with the model in full at reduced table sizes. At default sizes it
   covers the throttle tables, a sample of the book in the mass-cancel tests, the written entries
   and 256 random others per table in `gate_state_random_default`, and the pair and its account in
