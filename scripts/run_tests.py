@@ -378,6 +378,9 @@ def main():
     parser.add_argument("--compile-apart", action="store_true",
                         help="compile the C++ model after Verilator has ended, to save memory")
     args = parser.parse_args()
+    # a zero would start no timer at all
+    if args.timeout <= 0 or args.build_timeout <= 0:
+        sys.exit("time-outs must be above zero")
     build_dir = os.path.abspath(args.build_dir)
     jobs = max(1, args.jobs)
 
