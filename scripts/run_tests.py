@@ -338,18 +338,20 @@ def read_times(path):
 
 def write_times(path, history, builds, tests):
     names = [f"build {name}" for name in builds] + [f"run {name}" for name in tests]
-    missing = [name for name in names if name not in history]
+    # a build folder that ran only some tests updates only their rows
+    known = {**(read_times(path) if os.path.isfile(path) else {}), **history}
+    missing = [name for name in names if name not in known]
     if missing:
-        print(f"no times in the build folder for {', '.join(missing)}")
+        print(f"no times for {', '.join(missing)}")
     with open(path, "w") as handle:
         handle.write("# CPU seconds of the builds and runs of make test, the weights of the "
                      "test runner's\n# schedule in a build folder without times of its own. "
-                     "Written by scripts/run_tests.py\n# --save-times from the last make "
-                     "test in a build folder.\n")
+                     "Written by scripts/run_tests.py\n# --save-times from the times of a "
+                     "build folder, which replace the rows they name.\n")
         for name in names:
-            if name in history:
+            if name in known:
                 kind, test = name.split(" ", 1)
-                handle.write(f"{kind:6} {test:34} {history[name]:7.0f}\n")
+                handle.write(f"{kind:6} {test:34} {known[name]:7.0f}\n")
 
 
 def longest(times, kind, count=5):

@@ -122,8 +122,11 @@ baseline of the mutation run is built the same way from its own copy of the sour
 cache, so a mutant recompiles only the C++ files that its fault changes.
 The test runner starts the builds and runs with the longest first. When the build folder holds no
 times of its own, the CPU seconds in `dv/tests/times.txt` serve as weights, and
-`scripts/run_tests.py --save-times` rewrites that table from the last `make test` in `build/`
-(`--build-dir` names the `sim` folder of another build folder).
+`scripts/run_tests.py --save-times` writes the times of `build/` into that table (`--build-dir`
+names the `sim` folder of another build folder). Rows that the build folder has no time for are
+kept, so a folder that ran only `make test-one` updates only the rows of its tests. The table sets
+only the order of the work, in the test runner and in the mutation run, and no time-out depends
+on it.
 
 A run is stopped after `TEST_TIMEOUT` seconds of wall clock (600) and a build after
 `BUILD_TIMEOUT` seconds (3600, about four times the CPU time of `gate_default`, the longest build,
