@@ -18,6 +18,13 @@ unit_top_sequencer = ptg_sequencer
 unit_top_notice = ptg_notice
 unit_top_egress = ptg_egress
 unit_top_audit = ptg_audit
+unit_top_scope_lists = ptg_scope_lists
+unit_top_throttle = ptg_throttle
+unit_top_position = ptg_position
+unit_top_book = ptg_book
+unit_top_extractor = ptg_extractor
+unit_top_cancel_builder = ptg_cancel_builder
+unit_top_control = ptg_control
 
 # The sequencer has about 4,800 interface pins and little logic, so its die is sized by its pins.
 unit_utilization_sequencer = 0.5
@@ -25,15 +32,28 @@ unit_utilization_sequencer = 0.5
 # table sizes of the reduced test build
 reduced_accounts = 256
 reduced_instruments = 1024
+reduced_orders = 1024
+reduced_position_buckets = 64
+reduced_book_buckets = 128
 
 # units too large to lay out alone at default sizes take the reduced sizes
 unit_params_kill = NUM_ACCOUNTS $(reduced_accounts)
 unit_params_lookup = NUM_ACCOUNTS $(reduced_accounts) NUM_INSTRUMENTS $(reduced_instruments)
+unit_params_scope_lists = NUM_ACCOUNTS $(reduced_accounts) NUM_ORDERS $(reduced_orders)
+unit_params_throttle = NUM_ACCOUNTS $(reduced_accounts)
+unit_params_position = NUM_ACCOUNTS $(reduced_accounts) NUM_INSTRUMENTS $(reduced_instruments) \
+                       NUM_POSITION_BUCKETS $(reduced_position_buckets)
+unit_params_book = NUM_ACCOUNTS $(reduced_accounts) NUM_INSTRUMENTS $(reduced_instruments) \
+                   NUM_ORDERS $(reduced_orders) NUM_BOOK_BUCKETS $(reduced_book_buckets)
+
+# The throttle, position, extractor, cancel builder and control stay past 40,000 cells alone,
+# because package constants rather than top parameters set most of their logic.
 
 # PTG_SIZE=reduced builds the whole block at the reduced sizes.
 PTG_SIZE ?=
 size_params_reduced = NUM_ACCOUNTS $(reduced_accounts) NUM_INSTRUMENTS $(reduced_instruments) \
-                      NUM_ORDERS 1024 NUM_POSITION_BUCKETS 64 NUM_BOOK_BUCKETS 128
+                      NUM_ORDERS $(reduced_orders) NUM_POSITION_BUCKETS $(reduced_position_buckets) \
+                      NUM_BOOK_BUCKETS $(reduced_book_buckets)
 
 ifneq ($(PTG_SIZE),)
 ifeq ($(size_params_$(PTG_SIZE)),)
