@@ -137,7 +137,7 @@ them after the mutants, so they are part of CI.
 synthesis of the whole block, `make sta` times its netlist at the slow corner with ideal clocks,
 and `make synth-units` synthesizes the design with its hierarchy kept and prints cells, flops and
 macros per top-level unit. `make synth-unit UNIT=<unit>` synthesizes one unit of `syn/config.mk`
-alone at the sizes given there (reduced for the kill unit and the lookup), its interface ports
+alone at the sizes given there (reduced where the unit lists top parameters), its interface ports
 turned into plain ports, and prints its cells and flops, `make sta-unit UNIT=<unit>` times that
 netlist as `make sta` does, and `make pnr UNIT=<unit>` lays the unit out (see Layout per unit).
 None of these is part of CI. The flow writes under `FLOW_DIR` (`BUILD_DIR/flow` by default) and
@@ -288,7 +288,8 @@ ports stay ports of the layout (slang `--allow-toplevel-iface-ports`) and get th
 budgets: inputs arrive 60 ps to 640 ps after the clock edge, and outputs are held 0 ps and must
 arrive 640 ps before the next edge, at a 2,560 ps clock. The SDC has no timing exception. The kill
 unit (152,250 cells alone at default sizes) and the lookup (232 macros) are laid out at the
-reduced sizes of the gate tests, which `syn/config.mk` gives as their top parameters.
+reduced sizes of the gate tests, which `syn/config.mk` gives as their top parameters. The units
+past 40,000 cells at default sizes are described under Sizes of the large units.
 
 At the end of the run `scripts/pnr_report.py` reads the final reports: worst setup and hold slack
 at the slow (WC) and fast (BC) corners after extraction, unrouted nets and the detailed router's
@@ -334,9 +335,58 @@ sequencer, the notice, the egress and the audit units are listed in `syn/config.
 finished a layout. The notice unit's first run was stopped in detailed routing to give a CI run
 the memory, and the sequencer's first run stopped at pin placement because its 4,761 interface
 pins do not fit the die that its few cells need, so its core utilization is now set to 0.5%. The
-extractors, book, position, scope lists, throttle, cancel builder and control units are not
-listed. Each is past 40,000 cells at default sizes (see Area per unit) and has not been given
-reduced sizes or a group yet.
+scope lists, throttle, position, book, extractor, cancel builder and control units are listed and
+have not been laid out.
+
+### Sizes of the large units
+
+Seven units are past 40,000 cells at default sizes (see Area per unit). Each is listed in
+`syn/config.mk`, at the block's reduced sizes wherever its top module has the parameter: 256
+accounts, 1,024 instruments, 1,024 orders, 64 position buckets and 128 book buckets. These
+parameters set only table depths and the widths of the indexes into them, so every table, pipeline
+stage and port of the unit remains. Both extractors are the one module, so the extractor unit is
+built on its order side, as the framer is.
+
+The figures below are those of `make synth-unit UNIT=<unit>` with one flow thread pinned to one
+core of the shared machine, so the wall times include long waits for processor and memory. A run
+is stopped after 40 minutes.
+
+| Unit | Top parameters | Cells | Flops | Macros | Wall time |
+| --- | --- | ---: | ---: | ---: | ---: |
+| `scope_lists` | 256 accounts, 1,024 orders | 35,454 | 4,550 | 17 | 207 s |
+| `throttle` | 256 accounts | 58,600 | 9,206 | 1 | 488 s |
+| `position` | 256 accounts, 1,024 instruments, 64 buckets | 76,883 | 10,212 | 8 | stopped at 2,400 s |
+| `book` | 256 accounts, 1,024 instruments, 1,024 orders, 128 buckets | not measured | | | stopped at 2,400 s |
+| `extractor` | none | not run | | | |
+| `cancel_builder` | none | not run | | | |
+| `control` | none | not run | | | |
+
+The position run wrote its cell report after 1,082 s of synthesis and was stopped while the flow
+was still loading the libraries to write the netlist database, so its figures are read from that
+report with `scripts/unit_area.py`. The book run was stopped in ABC technology mapping, so whether
+the book comes under 40,000 cells at the reduced sizes is not known. The extractor, cancel builder
+and control runs were not started, and their default-size figures in Area per unit stand for them.
+
+Only the scope lists are measured under 40,000 cells. In the throttle, position, extractor, cancel
+builder and control, package constants rather than top parameters set most of the logic, and no
+group helps, because a group only adds the cells of its neighbours.
+
+- The throttle keeps its session TAT table (64 sessions of 64 bits in flops), its order slots and
+  report queues with 64-bit times, and its rate arithmetic. The reduced accounts remove nine of its
+  ten macros and about 1,000 cells. Its other parameter, `RATIO_EN`, would remove the ratio credits
+  and is not used.
+- The position keeps its eight ways (`POSITION_WAYS`), each with six forwarding slots of a 161-bit
+  entry. The reduced sizes take its macros from 40 to 8 and remove about 3,500 cells. Fewer than 32
+  buckets would move each way's RAM into flops and add cells.
+- The extractor's `NUM_ACCOUNTS` and `NUM_INSTRUMENTS` set only the range checks of the extracted
+  keys, so it is listed at default sizes. Its size comes from the two window buffers, the 16
+  templates matched side by side over the 64-byte window and the field shifters.
+- The cancel builder has no parameter. It places the eight fields of a cancel image over the
+  64-byte window and buffers four cancels of eight beats.
+- The control's size parameters set only the feature register and the index limits of the table
+  commands, so it is listed at default sizes. Its 32,978 flops are the banked flop tables (order
+  and report templates, session configs and cancel images), the 64 event counters and the staging
+  words.
 
 ## Known issues
 
@@ -365,6 +415,11 @@ reduced sizes or a group yet.
   because they had lost their keep. The keep is restored in the RTL, and the full-size run has not
   been repeated with it. Only the units in the layout table have been laid out, and the verdict,
   framer and hold line units have passed (see Layout per unit).
+- Five units stay past 40,000 cells alone, because package constants rather than top parameters
+  set most of their logic: the throttle (58,600 cells at 256 accounts), the position (76,883 cells
+  at the reduced sizes), and at default sizes the extractor, cancel builder and control (67,520,
+  81,313 and 246,708 cells in Area per unit). They are listed in the layout table, and no smaller
+  build of them exists without a change to the RTL (see Sizes of the large units).
 - The checks unit has not finished a layout after two attempts. Its best figure is the second
   run's +412.2 ps worst setup slack at WC after global routing, with no hold violation, and its
   detailed routing was stopped twice when the machine ran out of memory (`make pnr UNIT=checks`).
