@@ -22,6 +22,9 @@ unit_top_audit = ptg_audit
 # The sequencer has about 4,800 interface pins and little logic, so its die is sized by its pins.
 unit_utilization_sequencer = 0.5
 
+# The lookup's macros split its rows, so the hold buffers of a unit laid out alone need more room.
+unit_utilization_lookup = 15
+
 # table sizes of the reduced test build
 reduced_accounts = 256
 reduced_instruments = 1024
