@@ -184,7 +184,7 @@ than X, and the Verilator run has no X at all.
 | Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of the walker alone, the builder taking cancel k at the first + 8k and the order store free two cycles in six: 64 sessions of one order, one order in each session under one account, session, account and global passes over a full book of 4,096 orders, a global pass that meets a bad session head and goes on as a scan, and a global scan after a list parity error | one cancel every 8 cycles | 8.00 cycles mean and 8 longest in every shape, no cancel later than the first + 8k | `make test` (`cancel_gen_shapes`) |
 | Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +441.3 ps, 0 of 196,130 endpoints failing, 1,079,194 cells and 1,008 macros, on the current RTL before the keep of the RAM wrapper's write data copies. That run has 722 pins over the slew limit and 722 over the capacitance limit, all on write data copies of the RAM wrapper's row groups that Yosys merged because their keep was lost when the enables gained a reset. The keep is back and the full-size run has not been repeated. The worst path is still the checks unit's negation of the notional limit, register to register (35 levels, 2,110.1 ps). Synthesis took 11,209 s and timing 145 s wall. The RTL before the extractor split gave +500.7 ps with no slew or capacitance violation | `make synth`, `make sta` |
-| Control outputs of the reduced-size netlist after a reset of one edge from X, idle inputs, ASAP7 RVT cell models | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it, `s_order_tready` first high 2,052 cycles after reset. Synthesis 5,321 s, Icarus build 200 s and run 1,240 s wall on one shared core | `make netlist-reset` |
+| Control outputs of the reduced-size netlist after a reset of one edge from X, idle inputs, ASAP7 RVT cell models | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it, `s_order_tready` first high 2,052 cycles after reset, on a netlist of 928,147 cells and 85 macros of the RTL with the RAM wrapper's enable reset and without the keep on its write data copies, an attribute that changes no logic. Synthesis 3,826 s, Icarus build and run 1,845 s wall on one shared core | `make netlist-reset` |
 | Line coverage of the RTL units, whole block | 90% | 100.0%, 908 of 908 points (11 lines and the branches of 1 line left out with reasons), merged over the 144 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
 | Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,329 of 1,330 points, same run | `make ci` (coverage phase) |
 | Cover points of the test plan hit | all | 84 of 84, same run | `make ci` (coverage phase) |
@@ -442,13 +442,13 @@ group helps, because a group only adds the cells of its neighbours.
   them compiled, so `gate_random_1` has not yet run on the netlist. The cell functions, alone and nested, are proven
   against the libraries, but the conversion of the whole netlist is checked only by the
   simulation itself.
-- In the reset check from X (`make netlist-reset`) of the earlier reduced netlist, 65 of the 85
-  macros saw unknown `ce_in`, `we_in` and `addr_in` at the first clock edge after a reset of one
-  edge, because the registered input stage of the RAM wrapper had no reset. That stage now resets
-  its enables, and the book testbench aims part of its traffic at its rare cases, so that its
-  must-hit bins no longer depend on the random stream that the RAM models share. The reset check
-  has not been run on a netlist with that reset, because Icarus ran out of memory on the shared
-  machine in all three attempts. Longer resets have not been run.
+- In the reset check from X (`make netlist-reset`) every one of the 85 macros sees unknown
+  `ce_in`, `we_in` and `addr_in` at the reset edge itself, because the registered input stage of
+  the RAM wrapper is unknown until that edge. From the first edge after reset on, no macro sees an
+  unknown control. A real macro may write one unknown row at that edge, which the init sweep then
+  overwrites, as it does every SRAM entry. Before that stage reset its enables, 65 of the 85 macros
+  also saw unknown controls at the first edge after reset. Resets longer than one edge have not
+  been run.
 - A unit laid out alone takes its inputs from ports with the block's 60 ps minimum input delay,
   while the propagated clock reaches its flops about 290 ps after the clock port. The flow
   therefore puts hold buffers on almost every input (4,490 in the checks unit), which the unit
