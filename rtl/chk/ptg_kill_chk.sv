@@ -1,19 +1,26 @@
 module ptg_kill_chk
   import ptg_pkg::*;
-(
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    write,
-    input logic                    raise,
-    input logic                    register_global,
-    input logic [NUM_SESSIONS-1:0] register_session,
-    input logic                    pipeline_global,
-    input logic [NUM_SESSIONS-1:0] pipeline_session,
-    input logic                    changed,
-    input logic                    visible_raise_global,
-    input logic                    pass_valid,
-    input logic                    pass_pending,
-    input logic                    mass_cancel_write
+#(
+    parameter int NUM_ACCOUNTS = DEFAULT_ACCOUNTS
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            write,
+    input logic                            raise,
+    input logic                            register_global,
+    input logic [        NUM_SESSIONS-1:0] register_session,
+    input logic                            pipeline_global,
+    input logic [        NUM_SESSIONS-1:0] pipeline_session,
+    input logic                            changed,
+    input logic                            visible_raise_global,
+    input logic                            visible_raise_account,
+    input logic                            raised_account_kill,
+    input logic                            oldest_raise_account,
+    input logic [$clog2(NUM_ACCOUNTS)-1:0] oldest_raise_id,
+    input logic [        NUM_ACCOUNTS-1:0] pipeline_account,
+    input logic                            pass_valid,
+    input logic                            pass_pending,
+    input logic                            mass_cancel_write
 );
 
   localparam int RegisterDelay = KILL_VISIBLE_DELAY;
@@ -64,6 +71,18 @@ module ptg_kill_chk
   raise_applied_last :
   assert property (@(posedge clk) disable iff (!rst_n) visible_raise_global |=> register_global);
 
+  // the same for an account raise, in the register view of the raised account one cycle later
+  // and in the pipeline view when the raise leaves the line
+  account_raise_applied_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      visible_raise_account |=> raised_account_kill);
+
+  account_raise_reaches_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n) oldest_raise_account |=> pipeline_account[
+      $past(
+      oldest_raise_id
+  )]);
+
   // change strobe
   change_has_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -87,18 +106,25 @@ module ptg_kill_chk
 
 endmodule
 
-bind ptg_kill ptg_kill_chk u_ptg_kill_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .write               (host.write),
-    .raise               (host.raise),
-    .register_global     (register_global),
-    .register_session    (register_session),
-    .pipeline_global     (pipeline_global),
-    .pipeline_session    (pipeline_session),
-    .changed             (host.changed),
-    .visible_raise_global(visible.raise.valid && visible.raise.scope == KILL_GLOBAL),
-    .pass_valid          (walk.pass_valid),
-    .pass_pending        (pass_status.pass_pending),
-    .mass_cancel_write   (MASS_CANCEL_EN && host_write.valid && host.write_data[3])
+bind ptg_kill ptg_kill_chk #(
+    .NUM_ACCOUNTS(NUM_ACCOUNTS)
+) u_ptg_kill_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .write                (host.write),
+    .raise                (host.raise),
+    .register_global      (register_global),
+    .register_session     (register_session),
+    .pipeline_global      (pipeline_global),
+    .pipeline_session     (pipeline_session),
+    .changed              (host.changed),
+    .visible_raise_global (visible.raise.valid && visible.raise.scope == KILL_GLOBAL),
+    .visible_raise_account(visible.raise.valid && visible.raise.scope == KILL_ACCOUNT),
+    .raised_account_kill  (account_view(line[KILL_VISIBLE_DELAY].raise.id, KILL_VISIBLE_DELAY)),
+    .oldest_raise_account (oldest.raise.valid && oldest.raise.scope == KILL_ACCOUNT),
+    .oldest_raise_id      (oldest.raise.id[AccountBits-1:0]),
+    .pipeline_account     (pipeline_account),
+    .pass_valid           (walk.pass_valid),
+    .pass_pending         (pass_status.pass_pending),
+    .mass_cancel_write    (MASS_CANCEL_EN && host_write.valid && host.write_data[3])
 );
