@@ -64,8 +64,10 @@ module tb_ptg_kill;
       .pass_status(pass_status)
   );
 
+  logic [ACCOUNT_ID_WIDTH-1:0] status_account;
+
   assign kill_pipeline.account = '0;
-  assign kill_host.status_account = '0;
+  assign kill_host.status_account = status_account;
   assign order_frame.start_session = '0;
   assign order_frame.start_time = '0;
   assign order_frame.start_bank = 1'b0;
@@ -92,6 +94,18 @@ module tb_ptg_kill;
     failures++;
     if (failures <= FailPrintLimit) $display("FAIL cycle %0d: %s", cycle, text);
   endfunction
+
+  // cycles in which the unit takes a host clear and a raise of the same kill bit
+  int clear_raise_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && kill_host.write && !kill_host.write_data[0] && kill_host.raise
+        && (kill_host.raise_global ? kill_host.write_data[2:1] == 2'(ScopeGlobal) :
+            kill_host.write_data[2:1] == 2'(ScopeAccount)
+            && kill_host.write_data[31:16] == kill_host.raise_account)) begin
+      clear_raise_cycles.push_back(cycle);
+    end
+  end
 
   // schedule, written before the run
   int total_cycles;
@@ -737,6 +751,103 @@ module tb_ptg_kill;
     $display("%0d release races checked", races.size());
   endtask
 
+  // A host clear and a raise of the same bit in one cycle w: the clear applies first and the
+  // raise last, so the bit stays set in the register view and the kill starts a new run, which a
+  // visit counts only after the request of cycle w is released in w + 36. The clear of the first
+  // account case has MASS_CANCEL and shares its place with the raise, so one account pass follows.
+  typedef struct {
+    int scope;
+    int id;
+    bit was_set;
+    bit pass;
+  } clear_raise_t;
+
+  localparam int ClearRaiseSpacing = 150;
+
+  task automatic run_clear_raise();
+    clear_raise_t cases[$];
+    int expected_cycles[$];
+    cases.push_back('{ScopeGlobal, 0, 1'b1, 1'b0});
+    cases.push_back('{ScopeGlobal, 0, 1'b0, 1'b0});
+    cases.push_back('{ScopeAccount, 3, 1'b1, 1'b1});
+    cases.push_back('{ScopeAccount, 3, 1'b0, 1'b0});
+    start_run(ClearRaiseSpacing * (cases.size() + 1));
+    finish_schedule();
+    foreach (cases[i]) begin
+      int write;
+      write = 100 + ClearRaiseSpacing * i;
+      if (cases[i].was_set) plan_write(write - 80, cases[i].scope, cases[i].id, 1'b1, 1'b0);
+      plan_write(write, cases[i].scope, cases[i].id, 1'b0, cases[i].pass);
+      stimulus[write].raise = 1'b1;
+      stimulus[write].raise_global = cases[i].scope == ScopeGlobal;
+      stimulus[write].raise_account = cases[i].id;
+      plan_write(write + 60, cases[i].scope, cases[i].id, 1'b0, 1'b0);
+      expected_cycles.push_back(write);
+    end
+    pass_length_max = 20;
+    focus_session   = 7;
+    focus_account   = 3;
+    random_visits   = 1'b0;
+    status_account  = 3;
+    clear_raise_cycles.delete();
+    reset_dut();
+
+    foreach (cases[i]) begin
+      int write;
+      int killed_before;
+      string name;
+      write = 100 + ClearRaiseSpacing * i;
+      name = $sformatf(
+          "%s %0d %s before%s",
+          cases[i].scope == ScopeGlobal ? "global" : "account",
+          cases[i].id,
+          cases[i].was_set ? "set" : "clear",
+          cases[i].pass ? ", clear with MASS_CANCEL" : ""
+      );
+      taken_scopes.delete();
+
+      // the earlier set counts up to the clear, the new run only after its release
+      killed_before = visits_killed;
+      run_until(write);
+      if ((visits_killed != killed_before) != cases[i].was_set)
+        fail($sformatf(
+             "clear beside a raise, %s: visits before w counted %0d kills",
+             name,
+             visits_killed - killed_before
+             ));
+      while (cycle < write + 59) begin
+        bit view;
+        run_until(cycle + 1);
+        view = cases[i].scope == ScopeGlobal ? kill_host.global_kill : kill_host.account_kill;
+        if (cycle >= write + ViewDelay && view !== 1'b1)
+          fail($sformatf(
+               "clear beside a raise, %s: register view %b in w + %0d", name, view, cycle - write));
+        if (cycle == write + ViewDelay && kill_host.changed !== 1'b1)
+          fail($sformatf("clear beside a raise, %s: no change strobe in w + 4", name));
+        if (cycle == write + ViewDelay + VisitLead) killed_before = visits_killed;
+        if (cycle == first_due(write) && visits_killed != killed_before)
+          fail($sformatf("clear beside a raise, %s: a visit counted the kill before w + 36", name));
+      end
+      if (visits_killed == killed_before)
+        fail($sformatf("clear beside a raise, %s: the raised kill never counted", name));
+      run_until(write + 80);
+      if (taken_scopes.size() != int'(cases[i].pass)
+          || (cases[i].pass && taken_scopes[0] != scope_index(
+              cases[i].scope, cases[i].id
+          )))
+        fail($sformatf("clear beside a raise, %s: passes %p", name, taken_scopes));
+    end
+    if (clear_raise_cycles != expected_cycles)
+      fail($sformatf(
+           "clears beside a raise of the same bit in cycles %p, planned %p",
+           clear_raise_cycles,
+           expected_cycles
+           ));
+    $display("%0d clears beside a raise of the same bit, in cycles %p", clear_raise_cycles.size(),
+             clear_raise_cycles);
+    status_account = '0;
+  endtask
+
   task automatic run_stream(int cycles);
     start_run(cycles);
     plan_messages(8, cycles / 3, 20, cycles / 6, cycles / 6 + 400, 250);
@@ -770,9 +881,11 @@ module tb_ptg_kill;
     visits_spared = 0;
     worst_wait = 0;
     rst_n = 1'b0;
+    status_account = '0;
 
     run_t3();
     run_search_races();
+    run_clear_raise();
     run_stream(stream_cycles);
 
     $display("%0d requests released from the queue, %0d overflow releases after %0d joins",

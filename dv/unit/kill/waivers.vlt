@@ -1,7 +1,7 @@
 `verilator_config
 
-// The bench reads only the pass and visit outputs of the kill unit, and drives framing fields
-// that the kill unit does not read.
+// The bench reads only the pass, visit and register view outputs of the kill unit, and drives
+// framing fields that the kill unit does not read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_kill_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_kill_host_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ptg_frame_if.sv"
