@@ -2885,6 +2885,30 @@ module tb_ptg_control #(
   int raise_percent;
   bit kill_traffic;
   bit raise_global_only;
+  int pipeline_focus;
+
+  // raises from reports: drawn at random, or paired with the accept of a KILL_CONTROL write
+  logic drawn_raise;
+  logic drawn_raise_global;
+  logic [ACCOUNT_ID_WIDTH-1:0] drawn_raise_account;
+  logic paired_raise;
+  logic paired_raise_global;
+  logic [ACCOUNT_ID_WIDTH-1:0] paired_raise_account;
+  logic kill_control_accept;
+  logic raise_paired_now;
+
+  assign kill_control_accept = s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready
+      && s_axil_awaddr[11:2] == RegKillControl[11:2];
+  assign raise_paired_now = paired_raise && kill_control_accept;
+  assign kill_host.raise = drawn_raise || raise_paired_now;
+  assign kill_host.raise_global = raise_paired_now ? paired_raise_global : drawn_raise_global;
+  assign kill_host.raise_account = raise_paired_now ? paired_raise_account : drawn_raise_account;
+
+  // cycles in which a host clear and a raise name the same kill bit
+  int unsigned clear_raise_global;
+  int unsigned clear_raise_account;
+  longint unsigned clear_raise_cycle;
+  logic [3:0] focus_views_at[longint unsigned];
 
   // applies the writes of one cycle, host first, and says whether a bit changed
   function automatic logic apply_kill_ops(input kill_op_t ops[$], inout logic global_kill,
@@ -2923,7 +2947,7 @@ module tb_ptg_control #(
         ref_pipeline_session = '0;
         ref_pipeline_account = '0;
         ref_irq_kill = 1'b0;
-        kill_host.raise <= 1'b0;
+        drawn_raise <= 1'b0;
       end else begin
         kill_op_t op;
         logic changed;
@@ -2952,6 +2976,16 @@ module tb_ptg_control #(
             kill_ops_at[now].push_back(op);
             kill_raises++;
             if (host_op) kill_same_cycle++;
+          end
+        end
+        if (host_op && kill_host.write && !kill_host.write_data[0] && kill_host.raise) begin
+          if (kill_host.write_data[2:1] == 2'd0 && kill_host.raise_global) begin
+            clear_raise_global++;
+            clear_raise_cycle = cycle;
+          end else if (kill_host.write_data[2:1] == 2'd2 && !kill_host.raise_global
+                       && kill_host.write_data[31:16] == kill_host.raise_account) begin
+            clear_raise_account++;
+            clear_raise_cycle = cycle;
           end
         end
 
@@ -2996,6 +3030,14 @@ module tb_ptg_control #(
               "account %0d kill pipeline view %b", kill_pipeline.account, kill_pipeline.account_kill
               ));
         if (ref_pipeline_account[kill_pipeline.account[3:0]]) pipeline_kill_hits++;
+        if (pipeline_focus >= 0) begin
+          focus_views_at[cycle] = {
+            kill_host.global_kill,
+            kill_host.account_kill,
+            kill_pipeline.global_kill,
+            kill_pipeline.account_kill
+          };
+        end
 
         // register reads in this cycle see these values
         ref_kill_status_at[now] = {31'd0, ref_register_global};
@@ -3019,12 +3061,13 @@ module tb_ptg_control #(
         // the kill test runs so that the other sections keep their random sequences
         if (kill_traffic) begin
           kill_pipeline.account <= 16'($urandom_range(Accounts - 1, 0));
-          kill_host.raise <= $urandom_range(99, 0) < raise_percent;
-          kill_host.raise_global <= raise_global_only || $urandom_range(7, 0) == 0;
-          kill_host.raise_account <= 16'($urandom_range(Accounts + 3, 0));
+          drawn_raise <= $urandom_range(99, 0) < raise_percent;
+          drawn_raise_global <= raise_global_only || $urandom_range(7, 0) == 0;
+          drawn_raise_account <= 16'($urandom_range(Accounts + 3, 0));
+          if (pipeline_focus >= 0) kill_pipeline.account <= 16'(pipeline_focus);
         end else begin
           kill_pipeline.account <= 16'(int'(cycle) % Accounts);
-          kill_host.raise <= 1'b0;
+          drawn_raise <= 1'b0;
         end
       end
     end
@@ -3048,6 +3091,78 @@ module tb_ptg_control #(
 
   task automatic kill_write(input int scope, input int id, input logic set, input logic mass);
     write_ok(RegKillControl, {16'(id), 12'd0, mass, 2'(scope), set});
+  endtask
+
+  // A host clear and a report raise of the same bit, accepted in one cycle w. The write applies
+  // first and the raise last, so the bit reads set from w + 4 in the registers and from w + 18 in
+  // the pipeline without a clear cycle, and IRQ_STATUS.KILL sets because a kill bit changed.
+  task automatic kill_clear_beside_raise(input int scope, input int id, input logic was_set);
+    logic [31:0] value;
+    logic [11:0] address;
+    int unsigned global_before;
+    int unsigned account_before;
+    int unsigned changes_before;
+    longint unsigned write_cycle;
+    string name;
+
+    name = $sformatf("%s %0d, %s before", scope == 0 ? "global" : "account", id,
+                     was_set ? "set" : "clear");
+    address = scope == 0 ? RegKillStatus : RegAccountKillState;
+    if (scope != 0) write_ok(RegAccountKillIndex, 32'(id));
+    pipeline_focus = id;
+    focus_views_at.delete();
+    kill_write(scope, id, was_set, 1'b0);
+    repeat (30) @(posedge clk);
+    write_ok(RegIrqStatus, 32'h2);
+    read_value(RegIrqStatus, value);
+    check(!value[1], {"IRQ_STATUS.KILL before the pair, ", name});
+    read_value(address, value);
+    check(value[0] === was_set, {"kill bit before the pair, ", name});
+
+    // the clear and the raise
+    global_before = clear_raise_global;
+    account_before = clear_raise_account;
+    changes_before = kill_changes;
+    paired_raise = 1'b1;
+    paired_raise_global = scope == 0;
+    paired_raise_account = ACCOUNT_ID_WIDTH'(id);
+    kill_write(scope, id, 1'b0, 1'b0);
+    paired_raise = 1'b0;
+    write_cycle  = last_write_cycle;
+    check(
+        clear_raise_cycle == write_cycle && clear_raise_global == global_before + (scope == 0)
+          && clear_raise_account == account_before + (scope != 0),
+        $sformatf(
+        "clear of cycle %0d and raise not in one cycle (last pair in %0d), %s",
+        write_cycle,
+        clear_raise_cycle,
+        name
+        ));
+
+    // the views in every cycle from w to w + 30
+    while (cycle <= write_cycle + 30) @(posedge clk);
+    for (longint unsigned at = write_cycle; at <= write_cycle + 30; at++) begin
+      int   age;
+      logic register_view;
+      logic pipeline_view;
+      check(focus_views_at.exists(at), $sformatf(
+            "no views recorded in w + %0d, %s", at - write_cycle, name));
+      age = int'(at - write_cycle);
+      register_view = scope == 0 ? focus_views_at[at][3] : focus_views_at[at][2];
+      pipeline_view = scope == 0 ? focus_views_at[at][1] : focus_views_at[at][0];
+      check(register_view === (age >= KILL_VISIBLE_DELAY ? 1'b1 : was_set), $sformatf(
+            "register view %b in w + %0d, %s", register_view, age, name));
+      check(pipeline_view === (age >= C_KEYS + KILL_VISIBLE_DELAY ? 1'b1 : was_set), $sformatf(
+            "pipeline view %b in w + %0d, %s", pipeline_view, age, name));
+    end
+    pipeline_focus = -1;
+
+    read_value(address, value);
+    check(value[0] === 1'b1, {"kill bit after the pair, ", name});
+    kill_read_check(address);
+    read_value(RegIrqStatus, value);
+    check(value[1] === 1'b1 && ref_irq_kill, {"IRQ_STATUS.KILL after the pair, ", name});
+    check(kill_changes == changes_before + 1, {"kill changes after the pair, ", name});
   endtask
 
   task automatic test_kill();
@@ -3099,6 +3214,17 @@ module tb_ptg_control #(
     repeat (30) @(posedge clk);
     check(kill_changes == changes_before, "a raise beside a host write of a set bit changed it");
     check(kill_same_cycle > 0, "no raise in the cycle of a host write");
+
+    // a host clear and a raise of the same bit in one cycle
+    kill_clear_beside_raise(0, 0, 1'b1);
+    kill_clear_beside_raise(0, 0, 1'b0);
+    kill_clear_beside_raise(2, 12, 1'b1);
+    kill_clear_beside_raise(2, Accounts - 1, 1'b0);
+    check(clear_raise_global >= 2 && clear_raise_account >= 2, $sformatf(
+          "%0d global and %0d account clears beside a raise of the same bit",
+          clear_raise_global,
+          clear_raise_account
+          ));
 
     // ids beyond the tables and the unused scope change nothing
     changes_before = kill_changes;
@@ -3155,6 +3281,8 @@ module tb_ptg_control #(
     kill_traffic = 1'b0;
     $display("control: kill %0d changes, %0d raises, %0d raises beside a host write", kill_changes,
              kill_raises, kill_same_cycle);
+    $display("control: %0d global and %0d account clears beside a raise of the same bit",
+             clear_raise_global, clear_raise_account);
   endtask
 
   task automatic test_final_reset();
@@ -3263,9 +3391,13 @@ module tb_ptg_control #(
     free_parity.index = '0;
     report_event.unknown = 1'b0;
     report_event.invalid = 1'b0;
-    kill_host.raise = 1'b0;
-    kill_host.raise_global = 1'b0;
-    kill_host.raise_account = '0;
+    drawn_raise = 1'b0;
+    drawn_raise_global = 1'b0;
+    drawn_raise_account = '0;
+    paired_raise = 1'b0;
+    paired_raise_global = 1'b0;
+    paired_raise_account = '0;
+    pipeline_focus = -1;
     kill_pipeline.account = '0;
     raise_percent = 0;
     kill_traffic = 1'b0;
