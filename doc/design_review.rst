@@ -235,7 +235,17 @@ failing cases and fixed in the plan.
      - A report-raised kill and a host clear of the same bit take effect in one cycle.
      - medium
      - The write is applied first and the raise last.
-     - Assertion in the kill checker and a directed case in the control unit test.
+     - Kill checker assertions that a global raise leaves the global kill set, and that an
+       account raise leaves its account's kill set in the register view one cycle later and in
+       the pipeline view when it leaves the line. The control unit test raises the kill in the
+       cycle in which the ``KILL_CONTROL`` clear of the same bit is accepted, for the global kill
+       and an account kill, each set and clear before. It checks that the kill unit took both in
+       that cycle, that in every cycle up to w + 30 the bit keeps its old value before w + 4 in
+       the registers and w + 18 in the pipeline and reads set from then on, and that
+       ``IRQ_STATUS.KILL`` sets. The kill unit test runs the same four cases, one of them a clear
+       with ``MASS_CANCEL``. It checks that a visit counts the raised kill only after the request
+       of cycle w is released, and that the clear with ``MASS_CANCEL`` and the raise cause
+       exactly one account pass.
    * - S11
      - A free-list word flips and a new order overwrites a live order's slot.
      - medium
