@@ -841,7 +841,8 @@ effect. ``KILL_STATUS``, ``SESSION_KILL_LO``, ``SESSION_KILL_HI`` and ``ACCOUNT_
 the kill state that a message with its first beat in the cycle of the read would use, so a write
 shows from w + 4. ``IRQ_STATUS.KILL`` is set when a write or a report changes a kill bit. When a write and a
 kill raised by a report take effect in the same cycle, the write is applied first and the raise
-last.
+last. Each is a change of its own, so a clear and a raise of the same set bit in one cycle leave
+the bit set and still set ``IRQ_STATUS.KILL``.
 
 A kill write with ``MASS_CANCEL`` set asks for a pass over its scope. The kill bits take effect at
 once, and the request waits until the messages that the kill does not cover have gone. Every
