@@ -282,8 +282,10 @@ NETLIST_TB_SOURCES = $(NETLIST_WAIVER) $(filter %_pkg.sv,$(call sources,$(RTL_LI
 	$(NETLIST_FLAT) $(MODEL_LIST) $(filter-out %/ptg_free_list_fault.sv,$(file < dv/tb/files.f))
 
 # The model of the netlist is compiled without optimization, which takes a fraction of the time
-# and memory of -O1, and without the DFG passes, which hold a graph of the whole flat module.
-NETLIST_VERILATOR_FLAGS = -fno-dfg -MAKEFLAGS OPT_FAST=-O0
+# and memory of -O1, and without the DFG passes, which hold a graph of the whole flat module. Its
+# functions are split into small ones, because gcc needs 5 to 6 GB for one file of the unsplit
+# model even without optimization.
+NETLIST_VERILATOR_FLAGS = -fno-dfg --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O0
 
 .PHONY: netlist-test netlist-sim netlist-reset
 
