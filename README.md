@@ -218,7 +218,7 @@ mutant table four must-kill rows (55 now). The other six cores of the machine ra
 synthesis, two layouts and a second CI run at the same time, and in its first hour other test
 builds shared its two cores. The best figure so far is
 69.4 minutes (4,165 s wall, 8,273 CPU seconds), measured the same way on a quieter machine with
-two tests fewer. The aim is under 60 minutes, and the CI limit is 120 minutes (see Known issues).
+two tests fewer. CI aims at ten minutes, and a run may take at most 120 minutes (see Known issues).
 CPU seconds are user time.
 
 | Phase | Wall (s) | CPU (s) |
@@ -312,6 +312,7 @@ unrouted net or a router violation.
 | `verdict` | default | 2,514 | 0 | 40.1% | +886.0 ps | +17.5 ps | +1,100.4 ps | +32.2 ps | 0 | 0 | 3,057 s | passed |
 | `framer` | default, order side | 963 | 0 | 37.7% | +1,028.8 ps | +8.7 ps | +1,166.3 ps | +31.4 ps | 0 | 0 | 797 s | passed |
 | `hold_line` | default | 13,401 | 0 | 31.4% | +1,348.1 ps | +36.4 ps | +1,676.5 ps | +29.4 ps | 0 | 0 | 9,901 s | passed |
+| `sequencer` | default | 527 | 0 | 0.9% | +645.6 ps | +11.7 ps | +968.5 ps | +32.3 ps | 0 | 0 | 5,078 s | passed |
 | `checks` | default | 29,278 | 0 | 33% after global routing | +412.2 ps after global routing | 0 violations after global routing | | | | | | detailed routing stopped, see below |
 
 Cells are counted after synthesis of the unit alone, and utilization is that of the final layout
@@ -339,28 +340,21 @@ The kill unit at 256 accounts (29,306 cells) reached +203.8 ps worst setup slack
 global routing, with no hold violation, in its first run, whose detailed routing was stopped so
 that CI runs had the machine. In its second run the detailed router was killed when the machine
 ran out of memory, at 8.3 GB beside two full-size syntheses, another layout and the tests. The
-hold line and the order-side framer passed on the RTL with the RAM wrapper's enable reset (the
-hold line's wall time includes long waits for memory and processor on the shared machine). The
-lookup at 256 accounts and 1,024 instruments, the exposure, the walker (`cancel_gen`), the
-sequencer, the notice, the egress and the audit units are listed in `syn/config.mk` and have not
-finished a layout. The notice unit's first run was stopped in detailed routing to give a CI run
-the memory, and the sequencer's first run stopped at pin placement because its 4,761 interface
-pins do not fit the die that its few cells need, so its core utilization is now set to 0.5%. The
-scope lists, throttle, position, book, extractor, cancel builder and control units are listed and
-have not been laid out.
+sequencer's first run stopped at pin placement, because its 4,761 interface pins do not fit the die
+that its few cells need, so its core utilization is set to 0.5%, and its second run passed. The
+lookup's first run at 30% failed detailed placement after 10,034 hold buffers, so it is laid out at
+15%. The lookup at 256 accounts and 1,024 instruments, the exposure, the walker (`cancel_gen`), the
+notice, the egress and the audit units are listed in `syn/config.mk` and have not finished a
+layout. The scope lists, throttle, position, book, extractor, cancel builder and control units are
+listed and have not been laid out.
 
 ### Sizes of the large units
 
-Seven units are past 40,000 cells at default sizes (see Area per unit). Each is listed in
-`syn/config.mk`, at the block's reduced sizes wherever its top module has the parameter: 256
-accounts, 1,024 instruments, 1,024 orders, 64 position buckets and 128 book buckets. These
-parameters set only table depths and the widths of the indexes into them, so every table, pipeline
-stage and port of the unit remains. Both extractors are the one module, so the extractor unit is
-built on its order side, as the framer is.
-
-The figures below are those of `make synth-unit UNIT=<unit>` with one flow thread pinned to one
-core of the shared machine, so the wall times include long waits for processor and memory. A run
-is stopped after 40 minutes.
+Seven units are past 40,000 cells at default sizes (see Area per unit). `syn/config.mk` lists each
+at the reduced sizes of the gate tests wherever its top module has the parameter (256 accounts,
+1,024 instruments, 1,024 orders, 64 position buckets and 128 book buckets). These parameters set
+only table depths and index widths, so every table, pipeline stage and port remains. Both
+extractors are one module, built on its order side.
 
 | Unit | Top parameters | Cells | Flops | Macros | Wall time |
 | --- | --- | ---: | ---: | ---: | ---: |
@@ -368,36 +362,26 @@ is stopped after 40 minutes.
 | `throttle` | 256 accounts | 58,600 | 9,206 | 1 | 488 s |
 | `position` | 256 accounts, 1,024 instruments, 64 buckets | 76,883 | 10,212 | 8 | stopped at 2,400 s |
 | `book` | 256 accounts, 1,024 instruments, 1,024 orders, 128 buckets | not measured | | | stopped at 2,400 s |
-| `extractor` | none | not run | | | |
-| `cancel_builder` | none | not run | | | |
-| `control` | none | not run | | | |
 
-The position run wrote its cell report after 1,082 s of synthesis and was stopped while the flow
-was still loading the libraries to write the netlist database, so its figures are read from that
-report with `scripts/unit_area.py`. The book run was stopped in ABC technology mapping, so whether
-the book comes under 40,000 cells at the reduced sizes is not known. The extractor, cancel builder
-and control runs were not started, and their default-size figures in Area per unit stand for them.
+Every row is measured by `make synth-unit UNIT=<unit>`, one flow thread on one core of a shared
+machine, stopped after 40 minutes. The position figures are read with `scripts/unit_area.py` from
+the cell report that its run wrote before it was stopped while writing the netlist database. The
+book run was stopped in technology mapping. The extractor, cancel builder and control have no
+parameter that shrinks them, so they were not run, and their default-size figures in Area per unit
+stand for them.
 
-Only the scope lists are measured under 40,000 cells. In the throttle, position, extractor, cancel
-builder and control, package constants rather than top parameters set most of the logic, and no
-group helps, because a group only adds the cells of its neighbours.
+Only the scope lists come under 40,000 cells. In the other units package constants rather than
+top parameters set most of the logic, and grouping units only adds cells:
 
-- The throttle keeps its session TAT table (64 sessions of 64 bits in flops), its order slots and
-  report queues with 64-bit times, and its rate arithmetic. The reduced accounts remove nine of its
-  ten macros and about 1,000 cells. Its other parameter, `RATIO_EN`, would remove the ratio credits
-  and is not used.
-- The position keeps its eight ways (`POSITION_WAYS`), each with six forwarding slots of a 161-bit
-  entry. The reduced sizes take its macros from 40 to 8 and remove about 3,500 cells. Fewer than 32
-  buckets would move each way's RAM into flops and add cells.
-- The extractor's `NUM_ACCOUNTS` and `NUM_INSTRUMENTS` set only the range checks of the extracted
-  keys, so it is listed at default sizes. Its size comes from the two window buffers, the 16
-  templates matched side by side over the 64-byte window and the field shifters.
-- The cancel builder has no parameter. It places the eight fields of a cancel image over the
-  64-byte window and buffers four cancels of eight beats.
-- The control's size parameters set only the feature register and the index limits of the table
-  commands, so it is listed at default sizes. Its 32,978 flops are the banked flop tables (order
-  and report templates, session configs and cancel images), the 64 event counters and the staging
-  words.
+- the throttle keeps its session TAT table of 64 sessions in flops, its order slots, its report
+  queues of 64-bit times and its rate arithmetic,
+- the position keeps its eight ways, each with six forwarding slots of a 161-bit entry,
+- the extractor holds two window buffers, 16 templates matched side by side over the 64-byte window
+  and the field shifters,
+- the cancel builder places the eight fields of a cancel image over the 64-byte window and buffers
+  four cancels of eight beats,
+- the control holds the banked flop tables (order and report templates, session configs and cancel
+  images), the 64 event counters and the staging words, 32,978 flops in all.
 
 ## Known issues
 
@@ -459,7 +443,7 @@ group helps, because a group only adds the cells of its neighbours.
   wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack (`make
   synth`, `make sta`), but placement may change that.
 - `.ci/run` pinned to two cores takes 69.4 minutes and 8,273 CPU seconds at best (see CI time), and
-  82.1 minutes on a loaded machine on the list of that run, past the 60 minutes aimed at, though inside
+  82.1 minutes on a loaded machine on the list of that run, far past the ten minutes aimed at, though inside
   the 120 minutes a CI run may take. The 69.4 minutes are the best figure after two attempts. The code before ccache and the book testbench rework took 2 hours 43 minutes
   on two cores and failed, with `book_full_size` past its time-out. The three top-level builds
   take 2,714 CPU seconds, gcc on about 47 MB of C++ each, and the top-level runs most of the rest.
