@@ -46,7 +46,8 @@ it names is in the CI list.
      - A due cancel takes the next message boundary ahead of released messages, and the released
        beats wait in the egress FIFO. The ingress credit does not count waiting cancels. A new
        message starts only on an empty egress FIFO (R5), and while cancels flow the audit unit keeps
-       room for their records.
+       room for their records. During a pass the ingress therefore takes only what the egress and
+       the audit stream leave (T2), as Ortona-PTR, Known issues states.
      - ``gate_cancel_rate`` (session, account and global passes beside 48-byte orders back to
        back on the other sessions, the cancel interval measured, nothing lost), the egress and
        cancel-path unit tests.
@@ -58,15 +59,20 @@ it names is in the CI list.
        its list, and a global pass follows every session list.
      - ``gate_cancel_rate`` and ``gate_cancel_requests`` (scoped and global passes over thousands
        of live orders at default sizes), ``gate_cancel_cursor`` (exchange cancel confirms and fills
-       timed onto the order under the cursor during a pass), the walker unit tests.
+       timed 140 to 60 cycles before the cancels of their orders are due, around the walker's
+       visit, every other order cancelled and a deleted order cancelled at most once), the walker
+       unit tests. ``gate_cancel_cursor`` does not itself check that a delete met the cursor. The
+       cover point ``ptg_walk_cover.cursor_order_leaves`` records that case.
    * - DR5
      - 16,384 four-way buckets overflow from about 6,600 random live keys, and about 20% of orders
        are rejected with BOOK_FULL at 65,536.
      - high
      - Orders live in 65,536 slots from a free list, indexed by a two-choice table of 2 x 8,192
-       buckets of eight ways.
+       buckets of eight ways. The review also asked for the BOOK_FULL rate at 65,536 random keys in
+       the specification, and the interface specification does not state it yet.
      - ``gate_book_full`` (``make book-full``): 65,536 new orders with random keys at default
-       sizes, every verdict equal to the model.
+       sizes, every verdict equal to the model, any reject other than ``BOOK_FULL`` an error, and
+       the ``BOOK_FULL`` count printed.
    * - DR6
      - A replace ack commits and a partial fill of the same order 6 cycles later releases at the old
        price from its prefetch. A replace committing 3 cycles after a fill computes its increase
@@ -74,8 +80,9 @@ it names is in the CI list.
      - high
      - A fill computes both notionals before C0 and selects one in C1. A replace's increase is
        formed in the window from forwarded values.
-     - ``gate_replace_ack_fill`` (replace ack then fill 2 to 8 cycles later) and
-       ``gate_fill_replace_race`` (fill 2 to 8 cycles before and after a replace in flight).
+     - ``gate_replace_ack_fill`` (replace ack then fill 2 to 8 cycles later, and fill then replace
+       2 to 8 cycles later) and ``gate_fill_replace_race`` (fill 2 to 8 cycles before and after a
+       replace in flight), each with the order state read back.
    * - DR7
      - A kill with mass cancel is written in cycle 1000. An order of that scope with c0 = 1003 is
        released and inserted at 1028, after the walker passed it, or its cancel leaves before it.
@@ -90,7 +97,8 @@ it names is in the CI list.
        releases a decrease at send, and the gate under-reserves from then on.
      - high
      - At most one replace pending per order. A second is rejected with REPLACE_PENDING.
-     - ``gate_replace_pending`` (a second replace before and after the first one's ack).
+     - ``gate_replace_pending`` (a second replace before the first one's answer, and after its
+       ack or its reject).
    * - DR9
      - A pair is bought and fully filled, then sold and fully filled. The live count never drops on
        a fill to zero, so the flat pair is never freed and its bucket fills with dead entries.
@@ -106,9 +114,12 @@ it names is in the CI list.
      - high
      - One cancel image and cancel template per layout (four), selected by the ``LAYOUT`` of the
        order's session. The same field restricts template matching to the session's layout.
-     - Template matching by layout runs in ``gate_random_1`` to ``gate_random_3`` with three
-       layouts (0 and 1 from the layout files, and a random layout 2 on sessions 60 to 63). ``gate_cancel_layouts`` (a global pass over sessions of both layouts, each cancel
-       parsed by the exchange model in its own layout), the cancel-builder unit tests.
+     - ``gate_cancel_layouts`` (a global pass over sessions of layouts 0 and 1 from the layout
+       files and layout 3 on sessions 56 to 59, with partial fills and pending replaces, every
+       cancel parsed by the exchange model in its own layout and no order live once the exchange
+       has confirmed them), the cancel-builder unit tests. Template matching by layout runs in
+       ``gate_random_1`` to ``gate_random_3`` with three layouts (0 and 1 from the layout files, and
+       a random layout 2 on sessions 60 to 63).
    * - R2
      - One bit flips in a scope-list link of session 5, which holds 1,000 live orders. The walker
        either stops after three cancels or follows a bad link into another list or a loop.
@@ -125,7 +136,10 @@ it names is in the CI list.
      - An order that ends with a replace pending keeps its key, marked ended and with zero
        reservation, until the replace is acknowledged or rejected. Reuse of the ID is rejected as a
        duplicate until then.
-     - ``gate_ended_pending_duplicate`` (the case above), and the book unit test.
+     - ``gate_ended_pending_duplicate`` (an order with a replace pending ended by a full fill and,
+       in a second round, by a cancel confirm, a new order on its ID rejected with ``DUPLICATE`` and
+       a cancel with ``UNKNOWN_ORDER`` until the replace reject or ack deletes it, then the ID
+       accepted, the order state read back at each step), and the book unit test.
    * - R4
      - Session 0 with 60,000 live orders is being cancelled when the host kills accounts one by one
        with mass cancel. A bounded request queue either delays the kill write or drops the request.
@@ -141,7 +155,10 @@ it names is in the CI list.
      - A new message starts only while the egress FIFO is empty. Any backlog from a stall or cancel
        insertion therefore drains before the next message, and latency returns to 32.
      - ``gate_latency_recovery`` (egress stalls of 1, 7 and 40 cycles under full load, then exact
-       32-cycle latency for every message admitted after the FIFO drains).
+       32-cycle latency for every message admitted after the FIFO drains). The egress checker's
+       ``credit_is_fifo_empty`` and the framer checker's ``ready_needs_permission`` assert the start
+       rule in every test, the cancel tests included. No test measures the latency after a cancel
+       backlog under full load.
    * - R6
      - Session 1 is killed with mass cancel while other sessions keep released messages waiting.
        Each cancel must wait 8 cycles from the previous one and then a released message goes first,
