@@ -400,3 +400,72 @@ added after it.
    * - The same traffic with field and limit values at their edges: quantities of 1, 2^31 and 2^32 - 1, prices near plus and minus 2^62 whose notionals saturate, prices on the collar boundary and one tick beyond it, a zero collar, a ``MAX_QUANTITY`` of 1, ``MAX_NOTIONAL`` at 2^63 - 1 and one below, open limits of 0, 1 and the top of their fields, account exposure written by the host near the top of its 48-bit and 64-bit fields so that the limit sum must not wrap, fills of 0, of the open quantity and of 2^32 - 1, and the last session, account and instrument
      - Checks, Exposure and position, Open-order book
      - ``gate_state_edges``
+
+Directed tests of timing, state and review cases
+------------------------------------------------
+
+The top-level tests below set up each case at fixed cycle distances and check every verdict,
+counter and egress beat against the model, as every top-level test does. Most of them answer a case
+of the Design Review document.
+
+.. list-table:: Directed top-level tests
+   :header-rows: 1
+   :widths: 50 22 28
+
+   * - Rule
+     - Sections
+     - Tests
+   * - An order of every kind on both layouts cut to every length from 1 byte to its template's minimum length is rejected with ``TEMPLATE`` while the type field is incomplete, with ``TRUNCATED`` while a present field is incomplete and with ``LENGTH`` below the minimum length, and it is released at that length
+     - Templates and extraction, Truncation and length
+     - ``gate_truncation``
+   * - Under 48-byte orders on all 64 sessions, egress stalls of 1, 7 and 40 cycles at several beat positions leave released beats waiting, ``s_order_tready`` is low at a boundary only while a released beat waits, every beat is released, and every message admitted after the egress FIFO has drained leaves with exactly 32 cycles of latency
+     - Order ingress, Flow control; Order ingress, Timing
+     - ``gate_latency_recovery``
+   * - Reports of every kind on both layouts with a gap before each beat position, gaps before every beat, long gaps before ``tlast`` followed by short reports, lengths up to 192 bytes and beyond, a partial ``tkeep`` before ``tlast``, a bad last ``tkeep`` and a ``tuser`` change, beside orders. Every report is seen, the framing faults are exactly those intended, and a valid report right behind each fault applies
+     - Reports
+     - ``gate_reports``, ``gate_reports_2``
+   * - An order taking the whole quantity or notional limit of an account, buying or selling short, and a second order on that account 6 cycles later rejected with ``EXPOSURE``. The exposure is read back, and the cancel confirm of the first order frees the limit
+     - State and commit order; Exposure and position
+     - ``gate_limit_race``
+   * - A fill of an order with a replace in flight, committing 2 to 8 cycles before and after the replace, applied exactly and with no report under the race rule, the order state read back
+     - State and commit order; Open-order book
+     - ``gate_fill_replace_race``
+   * - A fill committing 2 to 8 cycles after a replace ack of its order, with an order commit and a host write holding the ack back for the shorter distances, and a replace committing 2 to 8 cycles after a fill, the order state read back
+     - State and commit order; Open-order book
+     - ``gate_replace_ack_fill``
+   * - A second replace of an order before the answer to the first is rejected with ``REPLACE_PENDING``, and after the ack or the reject of the first it is released
+     - Open-order book
+     - ``gate_replace_pending``
+   * - A ninth pair in a full position bucket is rejected with ``POSITION_FULL``, also while a fully filled pair with a net position holds its way, and it is released once a sell brings that pair to zero and is fully filled. The bucket is read back
+     - Exposure and position
+     - ``gate_position_full``
+   * - 24 orders on four pairs of one position bucket, each filled in full and some beyond the open quantity, with the bucket and its live counts read back after every fourth fill
+     - Exposure and position
+     - ``gate_position_live_counts``
+   * - An order that ends with a replace pending, by a full fill or a cancel confirm, keeps its key. A new order on its ID is rejected with ``DUPLICATE`` and a cancel with ``UNKNOWN_ORDER`` until the replace reject or ack deletes it, and then the ID is released
+     - Open-order book
+     - ``gate_ended_pending_duplicate``
+   * - A kill of each scope written in cycle w, with an order of that scope at every c0 from w - 2 to w + 6, rejects from w + 4. While the kill is set, ``KILL_STATUS``, ``SESSION_KILL_LO``, ``SESSION_KILL_HI``, ``ACCOUNT_KILL_STATE``, ``IRQ_STATUS`` and ``irq`` read as the model gives them, a replace is rejected with ``KILLED``, and a fill, a cancel and a cancel confirm still apply. Kill writes beyond the session and account tables change nothing
+     - Kill and mass cancel
+     - ``gate_kill_timing``
+   * - An order committing 2 to 8 cycles before or after the cancel confirm of an order at the account's limit, and a sell committing 2 to 8 cycles before or after the fill that gives its position, see the report only when they commit after it (``EXPOSURE`` and ``SHORT_SELL`` before it). The exposure and the order state are read back
+     - State and commit order
+     - ``gate_report_order_spacing``
+   * - A cancel, a replace, a new order on the same ID and a replace of the other side 6 cycles after a new order, each followed by a replace 12 cycles after the order, and a new order on an ID committing 2 to 8 cycles before its cancel confirm (``DUPLICATE``) or after it (released)
+     - State and commit order; Open-order book
+     - ``gate_same_key_spacing``
+   * - An order committing 2 to 8 cycles before or after a host exposure write that brings its account near the limit is released before the write and rejected with ``EXPOSURE`` after it. The exposure is read back
+     - State and commit order
+     - ``gate_host_write_spacing``
+   * - The ratio credits of an account saturate at 2^32 - 1 under 65,540 fills of one order, and the next order leaves 2^32 - 2. The account throttle entry is read back
+     - Throttles
+     - ``gate_ratio_saturation``
+   * - Reset and the init sweep empty every session and account bucket and ratio window. The first order after reset is released on empty buckets and the second is rejected with ``SESSION_THROTTLE``, as before the reset, and tables 10 and 11 are read back after the sweep
+     - Throttles; Control, Reset and init
+     - ``gate_throttle_reset``
+   * - In-scope orders at every c0 from w - 26 to w + 6 around a kill write with ``MASS_CANCEL``, for session, account and global scope. Orders from w + 4 are rejected with ``KILLED``, every released one gets exactly one cancel that leaves after it, the pass starts no earlier than w + 36 and after every message with c0 <= w + 3 has left, and a cancel and a report of the killed scope still pass
+     - Kill and mass cancel
+     - ``gate_cancel_window``
+   * - 3,000 kill writes with ``MASS_CANCEL``, most of them for accounts, some accounts more than once and three for sessions, back to back during a global pass over 3,000 orders at default sizes. Every write answers ``OKAY``, ``KILL_STATUS`` then shows a pass active and passes pending, and the session and account passes follow the global one in the specified order, every cancel equal to the model
+     - Kill and mass cancel
+     - ``gate_cancel_requests``
