@@ -231,11 +231,11 @@ verification depends on.
    * - Cycle
      - Event
    * - c0
-     - ``time_ns``, session, active bank and session and global kill sampled
+     - ``time_ns``, session, active bank and kill state sampled
    * - c0 to c7
      - first 64 bytes captured, zero beyond ``tlast``
    * - c14
-     - keys ready, account kill sampled
+     - keys ready, kill of the message's account looked up as it stood at c0
    * - c15
      - reference-price entry read (see K_ref)
    * - c24
@@ -896,13 +896,13 @@ and a clear counts at once. An order that a kill covers at a visit therefore sta
 cycle w + 3 of that write and has left the egress, so a cancel never leaves ahead of the order it
 cancels.
 
-A cancel is built from the cancel image of the session's ``LAYOUT``: the image bytes up to its
+A cancel consists of the bytes of the cancel image of the session's ``LAYOUT`` up to its
 ``LENGTH``, with every present field of the image's cancel template overwritten by the order's
 value (``CLORDID``, ``ACCOUNT``, ``INSTRUMENT``, ``SIDE`` as the template's side code,
-``QUANTITY`` as the open quantity, ``PRICE`` as wire price, which is the tick price when the scale is
-1, and ``LENGTH`` as the image length). Cancel k of a pass (k from 0) is due at the pass start + 8k,
-where the pass start is the cycle in which the pass builds its first cancel. A due
-cancel takes the next message boundary on the egress ahead of released messages, and overdue
+``QUANTITY`` as the open quantity, ``PRICE`` as the price in ticks and ``LENGTH`` as the image
+length). A present ``LOCATE`` field keeps the image bytes. Cancel k of a pass (k from 0) is due at
+the pass start + 8k, where the pass start is the cycle in which the pass builds its first cancel. A
+due cancel takes the next message boundary on the egress ahead of released messages, and overdue
 cancels leave back to back, so the pass emits one cancel every 8 cycles while in-scope orders remain.
 Exposure is released only by the exchange's cancel confirm.
 
@@ -923,8 +923,8 @@ exchange has confirmed the first cancel, and each visit that finds its kill set 
 exchange answers the later ones with cancel rejects. The cancel image, the cancel template and the
 session's ``LAYOUT`` are read in the bank active when the cancel is built. A parity error in one of
 them is a parity event logged with that table and index, and the cancel is still built from the
-stored data. Note that the ``PRICE`` field carries the order's open price in ticks, unscaled (not
-the price of a pending replace), which is the wire price only when the cancel template's
+stored data. Note that the ``PRICE`` field is not scaled back to wire units and never carries the
+price of a pending replace, so it is the wire price only when the cancel template's
 ``PRICE_SCALE`` is 1.
 
 The walker checks the parity of every order-store entry and every word of its record of cancelled
