@@ -687,7 +687,7 @@ Open-order book
 ~~~~~~~~~~~~~~~
 
 The book holds up to ``NUM_ORDERS`` orders keyed by (session, client order ID). Each order lives in
-one order-store slot. The index is two-choice: each half has ``NUM_BOOK_BUCKETS`` buckets of eight
+one order-store slot. The index is two-choice. Each half has ``NUM_BOOK_BUCKETS`` buckets of eight
 ways, and a way holds a key and its slot. The key is the 70-bit value {session, client order ID}
 with the session in the upper bits. Bucket bit *r* of the left half is the parity of (key AND
 ``BOOK_LEFT_ROWS[r]``), and likewise for the right half with ``BOOK_RIGHT_ROWS``. A table of
@@ -700,12 +700,12 @@ commit joins the tail of the queue, so slots are reused in the order in which th
 order fails with ``BOOK_FULL`` when both of its buckets hold eight keys or the free list is empty.
 
 An order is live from its insert until it ends. It ends when a fill leaves no open quantity, or on a
-cancel confirm or an order reject. An order that ends without a pending replace is deleted: its
-index way is emptied and its slot joins the free list. An order that ends with a replace pending
-keeps its key and slot, marked ended with zero reservation, until a replace ack or replace reject
-for it commits, which then deletes it. A new order with that key fails with ``DUPLICATE`` until
-then, and every other report for the ended key is counted in ``REPORTS_UNKNOWN``. This keeps a late
-replace reject from matching a new order that reuses the ID.
+cancel confirm or an order reject. An order that ends without a pending replace is deleted, which
+empties its index way and returns its slot to the free list. An order that ends with a replace
+pending keeps its key and slot, marked ended with zero reservation, until a replace ack or replace
+reject for it commits, which then deletes it. A new order with that key fails with ``DUPLICATE``
+until then, and every other report for the ended key is counted in ``REPORTS_UNKNOWN``. This keeps a
+late replace reject from matching a new order that reuses the ID.
 
 A live order reserves rq = max(open quantity, pending quantity) and rn = max(open notional, pending
 notional) while a replace is pending, and its open values otherwise. An ended order reserves
@@ -934,7 +934,7 @@ the pass goes on with the next order of its list or scan. The record of cancelle
 bit per order-store slot, in words of 64 slots (one word when ``NUM_ORDERS`` is below 64), and is
 cleared at every pass start. A list walk records every order it cancels, and a scan after a list
 parity error in the same pass skips the recorded orders, so a pass never cancels an order twice. A
-word is read only while it holds a cancel of the pass: the walk reads a word to record a cancel in
+word is read only while it holds a cancel of the pass. The walk reads a word to record a cancel in
 a word that already holds one, and the scan reads every word that holds one. A word without a
 cancel of the pass counts as empty and is not read, so its parity is not checked. A word read with
 bad parity counts every slot in it as already cancelled, and the error is a parity event logged as

@@ -47,7 +47,7 @@ Units
      - request release, pass selection, the walker's kill view
    * - ``ptg_cancel_gen``
      - handed-slot marks (RAM)
-     - the walker: list walk, order-store visit, scan after a list parity error
+     - the walker (list walk, order-store visit, scan after a list parity error)
    * - ``ptg_cancel_builder``
      - cancel buffer
      - cancel bytes from the image and template, due times, audit records of cancels
@@ -176,7 +176,7 @@ Interfaces
      - Content and timing
    * - ``ptg_commit_if``
      - sequencer to units
-     - ``c0``, ``source`` and ``host_table`` in C0; ``apply_valid`` and ``apply`` in C0 + 2
+     - ``c0``, ``source`` and ``host_table`` in C0, then ``apply_valid`` and ``apply`` in C0 + 2
    * - ``ptg_result_if``
      - each unit to verdict and sequencer
      - ``valid`` in C0 + 2 of every operation, the unit's fail bits (orders), parity error with
@@ -203,14 +203,15 @@ Interfaces
    * - ``ptg_kill_state_if``
      - kill to its pass side
      - the write and raise of cycle now - 3 and whether each starts a run, the register view,
-       pass writes not yet visible; the account of a visit in one cycle and its kill in the next
+       pass writes not yet visible, and the account of a visit in one cycle with its kill in the
+       next
    * - ``ptg_report_event_if``
      - sequencer to control
      - ``REPORTS_UNKNOWN`` and ``REPORTS_INVALID`` strobes
    * - ``ptg_table_if``
      - table access to each unit
-     - host reads and writes, one at a time; a write to the exposure, position or a throttle
-       table is committed through the sequencer, whose ``monitor`` port sees the request
+     - host reads and writes, one at a time. A write to the exposure, position or a throttle
+       table is committed through the sequencer, whose ``monitor`` port sees the request.
 
 Reservation arithmetic
 ----------------------
@@ -328,7 +329,7 @@ waits.
 (``ptg_scope_lists_walk``) and reads each visited order through a read port of the order store in
 ``ptg_book``, both at the lowest RAM priority. A next-link read takes five cycles from issue to the
 next issue. Session heads are flops, so a session or global pass reads no head through the RAM
-port. The walker keeps the next session of a global pass prefetched: the first occupied session
+port. The walker keeps the next session of a global pass prefetched. The first occupied session
 above the one being walked is found from the vector of the session heads' valid bits, and the
 lists unit answers its head from the flops one cycle later with the list change of that cycle
 applied. At the end of a list the walker loads that head as its cursor in the same cycle, so a
