@@ -231,11 +231,11 @@ verification depends on.
    * - Cycle
      - Event
    * - c0
-     - ``time_ns``, session, active bank and session and global kill sampled
+     - ``time_ns``, session, active bank and kill state sampled
    * - c0 to c7
      - first 64 bytes captured, zero beyond ``tlast``
    * - c14
-     - keys ready, account kill sampled
+     - keys ready, kill of the message's account looked up as it stood at c0
    * - c15
      - reference-price entry read (see K_ref)
    * - c24
@@ -687,7 +687,7 @@ Open-order book
 ~~~~~~~~~~~~~~~
 
 The book holds up to ``NUM_ORDERS`` orders keyed by (session, client order ID). Each order lives in
-one order-store slot. The index is two-choice: each half has ``NUM_BOOK_BUCKETS`` buckets of eight
+one order-store slot. The index is two-choice. Each half has ``NUM_BOOK_BUCKETS`` buckets of eight
 ways, and a way holds a key and its slot. The key is the 70-bit value {session, client order ID}
 with the session in the upper bits. Bucket bit *r* of the left half is the parity of (key AND
 ``BOOK_LEFT_ROWS[r]``), and likewise for the right half with ``BOOK_RIGHT_ROWS``. A table of
@@ -700,12 +700,12 @@ commit joins the tail of the queue, so slots are reused in the order in which th
 order fails with ``BOOK_FULL`` when both of its buckets hold eight keys or the free list is empty.
 
 An order is live from its insert until it ends. It ends when a fill leaves no open quantity, or on a
-cancel confirm or an order reject. An order that ends without a pending replace is deleted: its
-index way is emptied and its slot joins the free list. An order that ends with a replace pending
-keeps its key and slot, marked ended with zero reservation, until a replace ack or replace reject
-for it commits, which then deletes it. A new order with that key fails with ``DUPLICATE`` until
-then, and every other report for the ended key is counted in ``REPORTS_UNKNOWN``. This keeps a late
-replace reject from matching a new order that reuses the ID.
+cancel confirm or an order reject. An order that ends without a pending replace is deleted, which
+empties its index way and returns its slot to the free list. An order that ends with a replace
+pending keeps its key and slot, marked ended with zero reservation, until a replace ack or replace
+reject for it commits, which then deletes it. A new order with that key fails with ``DUPLICATE``
+until then, and every other report for the ended key is counted in ``REPORTS_UNKNOWN``. This keeps a
+late replace reject from matching a new order that reuses the ID.
 
 A live order reserves rq = max(open quantity, pending quantity) and rn = max(open notional, pending
 notional) while a replace is pending, and its open values otherwise. An ended order reserves
@@ -896,13 +896,13 @@ and a clear counts at once. An order that a kill covers at a visit therefore sta
 cycle w + 3 of that write and has left the egress, so a cancel never leaves ahead of the order it
 cancels.
 
-A cancel is built from the cancel image of the session's ``LAYOUT``: the image bytes up to its
+A cancel consists of the bytes of the cancel image of the session's ``LAYOUT`` up to its
 ``LENGTH``, with every present field of the image's cancel template overwritten by the order's
 value (``CLORDID``, ``ACCOUNT``, ``INSTRUMENT``, ``SIDE`` as the template's side code,
-``QUANTITY`` as the open quantity, ``PRICE`` as wire price, which is the tick price when the scale is
-1, and ``LENGTH`` as the image length). Cancel k of a pass (k from 0) is due at the pass start + 8k,
-where the pass start is the cycle in which the pass builds its first cancel. A due
-cancel takes the next message boundary on the egress ahead of released messages, and overdue
+``QUANTITY`` as the open quantity, ``PRICE`` as the price in ticks and ``LENGTH`` as the image
+length). A present ``LOCATE`` field keeps the image bytes. Cancel k of a pass (k from 0) is due at
+the pass start + 8k, where the pass start is the cycle in which the pass builds its first cancel. A
+due cancel takes the next message boundary on the egress ahead of released messages, and overdue
 cancels leave back to back, so the pass emits one cancel every 8 cycles while in-scope orders remain.
 Exposure is released only by the exchange's cancel confirm.
 
@@ -923,8 +923,8 @@ exchange has confirmed the first cancel, and each visit that finds its kill set 
 exchange answers the later ones with cancel rejects. The cancel image, the cancel template and the
 session's ``LAYOUT`` are read in the bank active when the cancel is built. A parity error in one of
 them is a parity event logged with that table and index, and the cancel is still built from the
-stored data. Note that the ``PRICE`` field carries the order's open price in ticks, unscaled (not
-the price of a pending replace), which is the wire price only when the cancel template's
+stored data. Note that the ``PRICE`` field is not scaled back to wire units and never carries the
+price of a pending replace, so it is the wire price only when the cancel template's
 ``PRICE_SCALE`` is 1.
 
 The walker checks the parity of every order-store entry and every word of its record of cancelled
@@ -934,7 +934,7 @@ the pass goes on with the next order of its list or scan. The record of cancelle
 bit per order-store slot, in words of 64 slots (one word when ``NUM_ORDERS`` is below 64), and is
 cleared at every pass start. A list walk records every order it cancels, and a scan after a list
 parity error in the same pass skips the recorded orders, so a pass never cancels an order twice. A
-word is read only while it holds a cancel of the pass: the walk reads a word to record a cancel in
+word is read only while it holds a cancel of the pass. The walk reads a word to record a cancel in
 a word that already holds one, and the scan reads every word that holds one. A word without a
 cancel of the pass counts as empty and is not read, so its parity is not checked. A word read with
 bad parity counts every slot in it as already cancelled, and the error is a parity event logged as
