@@ -13,6 +13,7 @@ import subprocess
 import sys
 import threading
 import time
+import traceback
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 VERILATOR_FLAGS = [
@@ -176,13 +177,15 @@ def execute(command, cwd, stdout, stderr, timeout=None, tokens=None, env=None):
     timer = threading.Timer(timeout, stop) if timeout else None
     if timer:
         timer.start()
-    _, status, usage = os.wait4(process.pid, 0)
-    process.returncode = os.waitstatus_to_exitcode(status)
-    if timer:
-        timer.cancel()
-    # Kill what is left of the group, because a leader killed by a signal leaves its children
-    # running (Verilator its make).
-    kill_group(process.pid)
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    finally:
+        if timer:
+            timer.cancel()
+        # Kill what is left of the group, because a leader killed by a signal leaves its
+        # children running (Verilator its make).
+        kill_group(process.pid)
     timed_out = bool(expired)
     cpu = usage.ru_utime + usage.ru_stime
     return None if timed_out else process.returncode, time.monotonic() - start, cpu
@@ -408,28 +411,38 @@ def main():
     scheduler = Scheduler(builds, selected, {**weights, **history})
     cache = compiler_cache(os.path.abspath(args.cache_dir or os.path.join(build_dir, "ccache")))
     tokens = Tokens(jobs)
-    results, times, broken, output = {}, {}, {}, threading.Lock()
+    results, times, broken, crashed, output = {}, {}, {}, set(), threading.Lock()
     started = time.monotonic()
 
     def report(line):
         with output:
             print(line, flush=True)
 
+    # The scheduler hears of every task, even one whose error report fails, because the other
+    # workers wait for it and would otherwise wait forever.
     def worker():
         while (task := scheduler.take()) is not None:
-            token = tokens.take()
+            follow, dropped = (), 0
             try:
-                perform(*task)
-            except Exception as error:
+                token = tokens.take()
+                try:
+                    follow, dropped = perform(*task)
+                finally:
+                    tokens.give(token)
+            except BaseException as error:
                 kind, name = task
                 names = [test for test, spec in selected.items()
                          if spec["build"] == name] if kind == "build" else [name]
+                follow, dropped = (), len(names) if kind == "build" else 0
+                crashed.add(f"{kind} {name}")
+                reason = f"runner error in {kind} {name}, {type(error).__name__}: {error}"
                 for test in names:
-                    results[test] = f"runner error in {kind} {name}: {error}"
-                    report(f"FAIL  {test}: {results[test]}")
-                scheduler.done(dropped=len(names) if kind == "build" else 0)
+                    results[test] = reason
+                lines = traceback.format_exc().splitlines()
+                report("\n".join([f"FAIL  {test}: {reason}" for test in names] +
+                                 [f"    {line}" for line in lines]))
             finally:
-                tokens.give(token)
+                scheduler.done(follow, dropped)
 
     def perform(kind, name):
         if kind == "build":
@@ -439,15 +452,13 @@ def main():
             ours = [test for test, spec in selected.items() if spec["build"] == name]
             if reason is None:
                 report(f"{'built':12} {name} ({wall:.0f} s, {cpu:.0f} s CPU)")
-                scheduler.done([("run", test) for test in ours])
-                return
+                return [("run", test) for test in ours], 0
             broken[name] = reason
             report(f"BUILD FAILED {name}: {reason} ({wall:.0f} s, {cpu:.0f} s CPU)")
             for test in ours:
                 results[test] = f"build {name} failed, {reason}"
                 report(f"FAIL  {test}: {results[test]}")
-            scheduler.done(dropped=len(ours))
-            return
+            return (), len(ours)
         test = selected[name]
         results[name], wall, cpu = run(name, test, build_dir, args.timeout)
         times[f"run {name}"] = (wall, cpu)
@@ -456,7 +467,7 @@ def main():
             report(f"PASS  {name}{tag} ({wall:.1f} s)")
         else:
             report(f"FAIL  {name}{tag}: {results[name]}")
-        scheduler.done()
+        return (), 0
 
     threads = [threading.Thread(target=worker) for _ in range(jobs)]
     for thread in threads:
@@ -464,6 +475,10 @@ def main():
     for thread in threads:
         thread.join()
     elapsed = time.monotonic() - started
+    for name in selected:
+        if name not in results:
+            results[name] = "never run, the runner's workers ended"
+            crashed.add(f"run {name}")
 
     # a build that found its objects in the cache keeps the time of its last full build
     for key, (_, cpu) in times.items():
@@ -503,8 +518,10 @@ def main():
     for name, reason in sorted(broken.items()):
         print(f"build {name} failed: {reason}")
     print(f"known issues: {len(known)} run, {len(known_failing)} failing")
+    if crashed:
+        print(f"runner errors in {', '.join(sorted(crashed))}")
     print(summary)
-    if failed or (args.only and known_failing):
+    if failed or crashed or (args.only and known_failing):
         sys.exit(1)
 
 
