@@ -2,6 +2,7 @@
 """Build the Verilator test benches and run the regression list."""
 
 import argparse
+import collections
 import json
 import os
 import re
@@ -31,6 +32,7 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/cover/coverage.vlt"]
 RUN_FLAGS = ["+verilator+rand+reset+2"]
 COVERAGE_FILE = "coverage.dat"
 STATUSES = ("must-pass", "known-issue")
+TAIL_LINES = 20
 
 # lines the Verilator runtime adds after the test has finished
 TRAILER = re.compile(r"^- (.*: Verilog \$finish|S i m u l a t i o n   R e p o r t|Verilator: )")
@@ -207,6 +209,16 @@ def failure(status, timeout):
     if status != 0:
         return f"exit status {status}"
     return None
+
+
+def tail(path):
+    """The last lines of a log, indented to stand below the failure that they explain."""
+    try:
+        with open(path, errors="replace") as handle:
+            lines = [f"{path}:", *(line.rstrip() for line in collections.deque(handle, TAIL_LINES))]
+    except OSError as error:
+        lines = [f"no log, {error}"]
+    return "".join(f"\n    {line}" for line in lines)
 
 
 def compiler_cache(cache_dir):
@@ -454,7 +466,8 @@ def main():
                 report(f"{'built':12} {name} ({wall:.0f} s, {cpu:.0f} s CPU)")
                 return [("run", test) for test in ours], 0
             broken[name] = reason
-            report(f"BUILD FAILED {name}: {reason} ({wall:.0f} s, {cpu:.0f} s CPU)")
+            report(f"BUILD FAILED {name}: {reason} ({wall:.0f} s, {cpu:.0f} s CPU)"
+                   + tail(os.path.join(build_dir, name, "build.log")))
             for test in ours:
                 results[test] = f"build {name} failed, {reason}"
                 report(f"FAIL  {test}: {results[test]}")
@@ -466,7 +479,8 @@ def main():
         if results[name] is None:
             report(f"PASS  {name}{tag} ({wall:.1f} s)")
         else:
-            report(f"FAIL  {name}{tag}: {results[name]}")
+            report(f"FAIL  {name}{tag}: {results[name]}"
+                   + tail(os.path.join(build_dir, "run", name, "test.log")))
         return (), 0
 
     threads = [threading.Thread(target=worker) for _ in range(jobs)]
