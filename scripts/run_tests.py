@@ -33,6 +33,7 @@ RUN_FLAGS = ["+verilator+rand+reset+2"]
 COVERAGE_FILE = "coverage.dat"
 STATUSES = ("must-pass", "known-issue")
 TAIL_LINES = 20
+STOP_SECONDS = 10
 
 # lines the Verilator runtime adds after the test has finished
 TRAILER = re.compile(r"^- (.*: Verilog \$finish|S i m u l a t i o n   R e p o r t|Verilator: )")
@@ -174,7 +175,7 @@ def execute(command, cwd, stdout, stderr, timeout=None, tokens=None, env=None):
 
     def stop():
         expired.append(True)
-        kill_group(process.pid)
+        end_group(process.pid)
 
     timer = threading.Timer(timeout, stop) if timeout else None
     if timer:
@@ -185,17 +186,53 @@ def execute(command, cwd, stdout, stderr, timeout=None, tokens=None, env=None):
     finally:
         if timer:
             timer.cancel()
-        # Kill what is left of the group, because a leader killed by a signal leaves its
+            timer.join()
+        # End what is left of the group, because a leader killed by a signal leaves its
         # children running (Verilator its make).
-        kill_group(process.pid)
+        end_group(process.pid)
     timed_out = bool(expired)
     cpu = usage.ru_utime + usage.ru_stime
     return None if timed_out else process.returncode, time.monotonic() - start, cpu
 
 
-def kill_group(leader):
+def end_group(leader):
+    """Kill every process of a group but make, until the makes have ended by themselves, and
+    after some seconds the whole group. A make that is killed, even by SIGTERM, loses the
+    jobserver tokens of its jobs for the rest of the make above it, but one whose jobs fail
+    gives them back."""
+    deadline = time.monotonic() + STOP_SECONDS
+    while time.monotonic() < deadline:
+        members = group_members(leader)
+        if not members:
+            return
+        for pid, name in members:
+            if name not in ("make", "gmake"):
+                kill(pid)
+        time.sleep(0.05)
+    kill(-leader)
+
+
+def group_members(group):
+    """The processes of a group that have not ended, as pairs of pid and command name."""
+    members = []
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                stat = handle.read()
+        except OSError:
+            continue
+        name, fields = stat[stat.index("(") + 1:stat.rindex(")")], stat[stat.rindex(")") + 2:]
+        state, _, member_group = fields.split()[:3]
+        if int(member_group) == group and state != "Z":
+            members.append((int(entry), name))
+    return members
+
+
+def kill(pid):
     try:
-        os.killpg(leader, signal.SIGKILL)
+        os.kill(pid, signal.SIGKILL)
     except ProcessLookupError:
         pass
 
