@@ -2,6 +2,7 @@
 """Build the Verilator test benches and run the regression list."""
 
 import argparse
+import collections
 import json
 import os
 import re
@@ -13,6 +14,7 @@ import subprocess
 import sys
 import threading
 import time
+import traceback
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 VERILATOR_FLAGS = [
@@ -30,6 +32,8 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/cover/coverage.vlt"]
 RUN_FLAGS = ["+verilator+rand+reset+2"]
 COVERAGE_FILE = "coverage.dat"
 STATUSES = ("must-pass", "known-issue")
+TAIL_LINES = 20
+STOP_SECONDS = 10
 
 # lines the Verilator runtime adds after the test has finished
 TRAILER = re.compile(r"^- (.*: Verilog \$finish|S i m u l a t i o n   R e p o r t|Verilator: )")
@@ -171,26 +175,64 @@ def execute(command, cwd, stdout, stderr, timeout=None, tokens=None, env=None):
 
     def stop():
         expired.append(True)
-        kill_group(process.pid)
+        end_group(process.pid)
 
     timer = threading.Timer(timeout, stop) if timeout else None
     if timer:
         timer.start()
-    _, status, usage = os.wait4(process.pid, 0)
-    process.returncode = os.waitstatus_to_exitcode(status)
-    if timer:
-        timer.cancel()
-    # Kill what is left of the group, because a leader killed by a signal leaves its children
-    # running (Verilator its make).
-    kill_group(process.pid)
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    finally:
+        if timer:
+            timer.cancel()
+            timer.join()
+        # End what is left of the group, because a leader killed by a signal leaves its
+        # children running (Verilator its make).
+        end_group(process.pid)
     timed_out = bool(expired)
     cpu = usage.ru_utime + usage.ru_stime
     return None if timed_out else process.returncode, time.monotonic() - start, cpu
 
 
-def kill_group(leader):
+def end_group(leader):
+    """Kill every process of a group but make, until the makes have ended by themselves, and
+    after some seconds the whole group. A make that is killed, even by SIGTERM, loses the
+    jobserver tokens of its jobs for the rest of the make above it, but one whose jobs fail
+    gives them back."""
+    deadline = time.monotonic() + STOP_SECONDS
+    while time.monotonic() < deadline:
+        members = group_members(leader)
+        if not members:
+            return
+        for pid, name in members:
+            if name not in ("make", "gmake"):
+                kill(pid)
+        time.sleep(0.05)
+    kill(-leader)
+
+
+def group_members(group):
+    """The processes of a group that have not ended, as pairs of pid and command name."""
+    members = []
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                stat = handle.read()
+        except OSError:
+            continue
+        name, fields = stat[stat.index("(") + 1:stat.rindex(")")], stat[stat.rindex(")") + 2:]
+        state, _, member_group = fields.split()[:3]
+        if int(member_group) == group and state != "Z":
+            members.append((int(entry), name))
+    return members
+
+
+def kill(pid):
     try:
-        os.killpg(leader, signal.SIGKILL)
+        os.kill(pid, signal.SIGKILL)
     except ProcessLookupError:
         pass
 
@@ -204,6 +246,16 @@ def failure(status, timeout):
     if status != 0:
         return f"exit status {status}"
     return None
+
+
+def tail(path):
+    """The last lines of a log, indented to stand below the failure that they explain."""
+    try:
+        with open(path, errors="replace") as handle:
+            lines = [f"{path}:", *(line.rstrip() for line in collections.deque(handle, TAIL_LINES))]
+    except OSError as error:
+        lines = [f"no log, {error}"]
+    return "".join(f"\n    {line}" for line in lines)
 
 
 def compiler_cache(cache_dir):
@@ -408,28 +460,38 @@ def main():
     scheduler = Scheduler(builds, selected, {**weights, **history})
     cache = compiler_cache(os.path.abspath(args.cache_dir or os.path.join(build_dir, "ccache")))
     tokens = Tokens(jobs)
-    results, times, broken, output = {}, {}, {}, threading.Lock()
+    results, times, broken, crashed, output = {}, {}, {}, set(), threading.Lock()
     started = time.monotonic()
 
     def report(line):
         with output:
             print(line, flush=True)
 
+    # The scheduler hears of every task, even one whose error report fails, because the other
+    # workers wait for it and would otherwise wait forever.
     def worker():
         while (task := scheduler.take()) is not None:
-            token = tokens.take()
+            follow, dropped = (), 0
             try:
-                perform(*task)
-            except Exception as error:
+                token = tokens.take()
+                try:
+                    follow, dropped = perform(*task)
+                finally:
+                    tokens.give(token)
+            except BaseException as error:
                 kind, name = task
                 names = [test for test, spec in selected.items()
                          if spec["build"] == name] if kind == "build" else [name]
+                follow, dropped = (), len(names) if kind == "build" else 0
+                crashed.add(f"{kind} {name}")
+                reason = f"runner error in {kind} {name}, {type(error).__name__}: {error}"
                 for test in names:
-                    results[test] = f"runner error in {kind} {name}: {error}"
-                    report(f"FAIL  {test}: {results[test]}")
-                scheduler.done(dropped=len(names) if kind == "build" else 0)
+                    results[test] = reason
+                lines = traceback.format_exc().splitlines()
+                report("\n".join([f"FAIL  {test}: {reason}" for test in names] +
+                                 [f"    {line}" for line in lines]))
             finally:
-                tokens.give(token)
+                scheduler.done(follow, dropped)
 
     def perform(kind, name):
         if kind == "build":
@@ -439,15 +501,14 @@ def main():
             ours = [test for test, spec in selected.items() if spec["build"] == name]
             if reason is None:
                 report(f"{'built':12} {name} ({wall:.0f} s, {cpu:.0f} s CPU)")
-                scheduler.done([("run", test) for test in ours])
-                return
+                return [("run", test) for test in ours], 0
             broken[name] = reason
-            report(f"BUILD FAILED {name}: {reason} ({wall:.0f} s, {cpu:.0f} s CPU)")
+            report(f"BUILD FAILED {name}: {reason} ({wall:.0f} s, {cpu:.0f} s CPU)"
+                   + tail(os.path.join(build_dir, name, "build.log")))
             for test in ours:
                 results[test] = f"build {name} failed, {reason}"
                 report(f"FAIL  {test}: {results[test]}")
-            scheduler.done(dropped=len(ours))
-            return
+            return (), len(ours)
         test = selected[name]
         results[name], wall, cpu = run(name, test, build_dir, args.timeout)
         times[f"run {name}"] = (wall, cpu)
@@ -455,8 +516,9 @@ def main():
         if results[name] is None:
             report(f"PASS  {name}{tag} ({wall:.1f} s)")
         else:
-            report(f"FAIL  {name}{tag}: {results[name]}")
-        scheduler.done()
+            report(f"FAIL  {name}{tag}: {results[name]}"
+                   + tail(os.path.join(build_dir, "run", name, "test.log")))
+        return (), 0
 
     threads = [threading.Thread(target=worker) for _ in range(jobs)]
     for thread in threads:
@@ -464,6 +526,10 @@ def main():
     for thread in threads:
         thread.join()
     elapsed = time.monotonic() - started
+    for name in selected:
+        if name not in results:
+            results[name] = "never run, the runner's workers ended"
+            crashed.add(f"run {name}")
 
     # a build that found its objects in the cache keeps the time of its last full build
     for key, (_, cpu) in times.items():
@@ -503,8 +569,10 @@ def main():
     for name, reason in sorted(broken.items()):
         print(f"build {name} failed: {reason}")
     print(f"known issues: {len(known)} run, {len(known_failing)} failing")
+    if crashed:
+        print(f"runner errors in {', '.join(sorted(crashed))}")
     print(summary)
-    if failed or (args.only and known_failing):
+    if failed or crashed or (args.only and known_failing):
         sys.exit(1)
 
 
