@@ -143,6 +143,12 @@ book-full:
 	$(call require,ccache)
 	+$(RUN_TESTS) --only gate_book_full
 
+# the BOOK_FULL probability of the specification, by the index's insertion rule alone
+.PHONY: book-full-rate
+book-full-rate:
+	$(call require,python3)
+	python3 scripts/book_full_rate.py
+
 # planted faults, each applied to a copy
 MUTANT_TIMEOUT ?= 1800
 

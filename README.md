@@ -160,7 +160,7 @@ missing.
 
 | Target | Check |
 | --- | --- |
-| `make netlist-sim` | Every standard cell of the netlist is written as an assignment of its Liberty function, as Yosys reads it from the libraries, and every flop as an always block. The output of a cell that only one other cell reads is written into that cell's expression, up to 48 nodes. The fakeram macros stay instances. Yosys first proves every cell type of the netlist, alone and in a chain that becomes nested expressions, equal to its own model of the cells. The top-level testbench is built with Verilator against the result and the macro models in `dv/models/`, with the sizes of the test's own build, which must equal those of the netlist. Verilator runs without its DFG passes, and the model is compiled without optimization after Verilator has ended, to keep the build within about 5 GB. It runs `gate_random_1` (`NETLIST_TEST` selects another test of the list) with its normal checks against the reference model. |
+| `make netlist-sim` | Every standard cell of the netlist is written as an assignment of its Liberty function, as Yosys reads it from the libraries, and every flop as an always block. The output of a cell that only one other cell reads is written into that cell's expression, up to 48 nodes. The fakeram macros stay instances. Yosys first proves every cell type of the netlist, alone and in a chain that becomes nested expressions, equal to its own model of the cells. The top-level testbench is built with Verilator against the result and the macro models in `dv/models/`, with the sizes of the test's own build, which must equal those of the netlist. Verilator runs without its DFG passes, and the model is split into small functions and compiled without optimization after Verilator has ended, because one file of the unsplit model needs 5 to 6 GB of gcc even without optimization. It runs `gate_random_1` (`NETLIST_TEST` selects another test of the list) with its normal checks against the reference model. |
 | `make netlist-reset` | Icarus runs the netlist with the ASAP7 RVT cell models and the same macro models, with every flop X at the start and every input idle. `rst_n` is low for one clock edge, because the specification sets no minimum length. Every ready and valid output and `irq` must be low in reset and known in each of the 2,368 cycles after it, which cover the init sweep. |
 
 The bound checkers and cover modules are left out of the netlist build, because the modules they
@@ -350,7 +350,7 @@ listed and have not been laid out.
 
 ### Sizes of the large units
 
-Seven units are past 40,000 cells at default sizes (see Area per unit). `syn/config.mk` lists each
+Besides the kill unit, seven units are past 40,000 cells at default sizes (see Area per unit). `syn/config.mk` lists each
 at the reduced sizes of the gate tests wherever its top module has the parameter (256 accounts,
 1,024 instruments, 1,024 orders, 64 position buckets and 128 book buckets). These parameters set
 only table depths and index widths, so every table, pipeline stage and port remains. Both
@@ -381,7 +381,7 @@ top parameters set most of the logic, and grouping units only adds cells:
 - the cancel builder places the eight fields of a cancel image over the 64-byte window and buffers
   four cancels of eight beats,
 - the control holds the banked flop tables (order and report templates, session configs and cancel
-  images), the 64 event counters and the staging words, 32,978 flops in all.
+  images), the 37 event counters and the staging words, 32,978 flops in all.
 
 ## Known issues
 
