@@ -393,9 +393,23 @@ def communicate(command, cwd, timeout, env, fds):
         output, _ = process.communicate(timeout=timeout)
         return process.returncode, output
     except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
+        end_tree(process.pid)
         output, _ = process.communicate()
         return None, output
+
+
+def end_tree(leader):
+    """End a process together with the groups of its children, each as the test runner ends a
+    timed-out build, so that no make loses its jobserver tokens. The runner starts every build
+    and run in a group of its own, which the runner's death alone would leave running."""
+    # stopped first, so that it starts nothing while its children end
+    os.kill(leader, signal.SIGSTOP)
+    children = []
+    for task in os.listdir(f"/proc/{leader}/task"):
+        with open(f"/proc/{leader}/task/{task}/children") as handle:
+            children += [int(pid) for pid in handle.read().split()]
+    for group in children + [leader]:
+        runner.end_group(group)
 
 
 def listed_tests(work):
