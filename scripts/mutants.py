@@ -403,11 +403,14 @@ def end_tree(leader):
     timed-out build, so that no make loses its jobserver tokens. The runner starts every build
     and run in a group of its own, which the runner's death alone would leave running."""
     # stopped first, so that it starts nothing while its children end
-    os.kill(leader, signal.SIGSTOP)
     children = []
-    for task in os.listdir(f"/proc/{leader}/task"):
-        with open(f"/proc/{leader}/task/{task}/children") as handle:
-            children += [int(pid) for pid in handle.read().split()]
+    try:
+        os.kill(leader, signal.SIGSTOP)
+        for task in os.listdir(f"/proc/{leader}/task"):
+            with open(f"/proc/{leader}/task/{task}/children") as handle:
+                children += [int(pid) for pid in handle.read().split()]
+    except (ProcessLookupError, FileNotFoundError):
+        pass
     for group in children + [leader]:
         runner.end_group(group)
 
