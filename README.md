@@ -450,8 +450,10 @@ top parameters set most of the logic, and grouping units only adds cells:
   C++ optimization below -O1 makes the runs several times slower, so it does not pay. The unit
   testbenches of the units that are not among the hardest have not been folded into top-level
   tests, because their mutant rows would then need top-level builds and runs.
-- A mutant or a test build that runs into its wall-clock limit is killed with its whole process
-  group, and the jobserver tokens that its make held are lost, so the rest of `make ci` runs with
+- A mutant or a test build that runs into its wall-clock limit is ended by killing every process
+  of its builds and runs except make, which then exits by itself and gives its jobserver tokens
+  back. The mutant is reported as a time-out. A make that has not exited 10 s later is killed
+  with its process group, and the tokens it held are lost, so the rest of `make ci` then runs with
   fewer jobs.
 - State read-back is compared with the model in full at reduced table sizes. At default sizes it
   covers the throttle tables, a sample of the book in the mass-cancel tests, the written entries
