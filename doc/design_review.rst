@@ -68,11 +68,12 @@ it names is in the CI list.
        are rejected with BOOK_FULL at 65,536.
      - high
      - Orders live in 65,536 slots from a free list, indexed by a two-choice table of 2 x 8,192
-       buckets of eight ways. The review also asked for the BOOK_FULL rate at 65,536 random keys in
-       the specification, and the interface specification does not state it yet.
+       buckets of eight ways. The interface specification (Open-order book) states the probability
+       of a BOOK_FULL reject at 65,536 random keys.
      - ``gate_book_full`` (``make book-full``): 65,536 new orders with random keys at default
        sizes, every verdict equal to the model, any reject other than ``BOOK_FULL`` an error, and
-       the ``BOOK_FULL`` count printed.
+       the ``BOOK_FULL`` count printed. ``make book-full-rate`` estimates the probability from the
+       insertion rule.
    * - DR6
      - A replace ack commits and a partial fill of the same order 6 cycles later releases at the old
        price from its prefetch. A replace committing 3 cycles after a fill computes its increase

@@ -141,7 +141,7 @@ runs the equivalence proofs of the mutant rows marked equivalent, with eqy or, f
 a SymbiYosys configuration (m021), with sby. `make mutants` runs them after the mutants, so they
 are part of CI.
 
-`make book-full` runs the BOOK_FULL measurement alone. The flow targets need `FLOW_HOME` set to the
+`make book-full` runs the BOOK_FULL measurement alone, and `make book-full-rate` estimates the BOOK_FULL probability of the specification from the index's insertion rule in Python, outside CI. The flow targets need `FLOW_HOME` set to the
 `flow` folder of the OpenROAD flow scripts. `make synth` runs the ASAP7 flow through
 synthesis of the whole block, `make sta` times its netlist at the slow corner with ideal clocks,
 and `make synth-units` synthesizes the design with its hierarchy kept and prints cells, flops and
@@ -178,7 +178,8 @@ than X, and the Verilator run has no X at all.
 | Ingress backpressure under the same load | none | 0 boundary cycles with `tvalid` high and `tready` low | `make test` (`gate_latency`) |
 | Reports lost under the same load | none | 0 of 1,296, every counter equal to the model | `make test` (`gate_latency`) |
 | Return to exact latency after an egress stall of 1, 7 or 40 cycles under full load | every later message at 32 | first exact message 65 to 69 cycles after the stall ends, every later one exact | `make test` (`gate_latency_recovery`) |
-| BOOK_FULL rejects among 65,536 new orders with random keys, default sizes | none set, the figure is stated in the specification | 0 of 65,536, every verdict equal to the model | `make book-full` (`gate_book_full`) |
+| BOOK_FULL rejects among 65,536 new orders with random keys, default sizes | none set, the probability is stated in the specification | 0 of 65,536, every verdict equal to the model | `make book-full` (`gate_book_full`) |
+| Probability of a BOOK_FULL reject while an empty book takes 65,536 random keys, default sizes, the index's insertion rule alone | none set, the figure is stated in the specification (Open-order book) | below 3.0 x 10^-5 per fill (95% bound), no reject in 100,000 fills, the fullest bucket seven keys in 2,624 of them and six in the rest, 1,300 s on one core | `make book-full-rate` |
 | Cancel interval of a mass-cancel pass at default sizes, 48-byte orders back to back on the other sessions (all rejected with `KILLED`), reports at full rate | one cancel every 8 cycles | 8.000 cycles mean, 8 minimum and maximum, over 1,024 intervals of a session pass and 2,345 of a global pass, every cancel at exactly the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of a global pass over 64 sessions of one live order each, and of an account pass over one order in each of the 64 sessions, default sizes | one cancel every 8 cycles | 8.000 cycles over 63 intervals in both, every cancel at exactly the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
