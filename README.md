@@ -141,16 +141,18 @@ runs the equivalence proofs of the mutant rows marked equivalent, with eqy or, f
 a SymbiYosys configuration (m021), with sby. `make mutants` runs them after the mutants, so they
 are part of CI.
 
-`make book-full` runs the BOOK_FULL measurement alone, and `make book-full-rate` estimates the BOOK_FULL probability of the specification from the index's insertion rule in Python, outside CI. The flow targets need `FLOW_HOME` set to the
-`flow` folder of the OpenROAD flow scripts. `make synth` runs the ASAP7 flow through
-synthesis of the whole block, `make sta` times its netlist at the slow corner with ideal clocks,
-and `make synth-units` synthesizes the design with its hierarchy kept and prints cells, flops and
-macros per top-level unit. `make synth-unit UNIT=<unit>` synthesizes one unit of `syn/config.mk`
-alone at the sizes given there (reduced where the unit lists top parameters), its interface ports
-turned into plain ports, and prints its cells and flops, `make sta-unit UNIT=<unit>` times that
-netlist as `make sta` does, and `make pnr UNIT=<unit>` lays the unit out (see Layout per unit).
-None of these is part of CI. The flow writes under `FLOW_DIR` (`BUILD_DIR/flow` by default) and
-refuses to run inside the repository, so `FLOW_DIR` or `BUILD_DIR` must name a folder elsewhere.
+`make book-full` runs the BOOK_FULL measurement alone, and `make book-full-rate` estimates the
+BOOK_FULL probability of the specification from the index's insertion rule in Python, outside CI.
+The flow targets need `FLOW_HOME` set to the `flow` folder of the OpenROAD flow scripts. `make
+synth` runs the ASAP7 flow through synthesis of the whole block, `make sta` times its netlist at the
+slow corner with ideal clocks, and `make synth-units` synthesizes the design with its hierarchy kept
+and prints cells, flops and macros per top-level unit. `make synth-unit UNIT=<unit>` synthesizes one
+unit of `syn/config.mk` alone at the sizes given there (reduced where the unit lists top
+parameters), its interface ports turned into plain ports, and prints its cells and flops, `make
+sta-unit UNIT=<unit>` times that netlist as `make sta` does, and `make pnr UNIT=<unit>` lays the
+unit out (see Layout per unit). None of these is part of CI. The flow writes under `FLOW_DIR`
+(`BUILD_DIR/flow` by default) and refuses to run inside the repository, so `FLOW_DIR` or `BUILD_DIR`
+must name a folder elsewhere.
 
 `make netlist-test` checks the synthesized netlist of the whole block at the table sizes of the
 `gate_reduced` test build, outside CI. It runs the synthesis with `PTG_SIZE=reduced` when that
