@@ -301,7 +301,7 @@ any top parameters and, where it differs from 30%, the core utilization. The uni
 ports stay ports of the layout (slang `--allow-toplevel-iface-ports`) and get the block's port
 budgets: inputs arrive 60 ps to 640 ps after the clock edge, and outputs are held 0 ps and must
 arrive 640 ps before the next edge, at a 2,560 ps clock. The SDC has no timing exception. The kill
-unit (152,250 cells alone at default sizes) and the lookup (232 macros) are laid out at the
+unit (152,250 cells alone at default sizes) and the lookup (232 macros at default sizes) are laid out at the
 reduced sizes of the gate tests, which `syn/config.mk` gives as their top parameters. The units
 past 40,000 cells at default sizes are described under Sizes of the large units.
 
@@ -316,6 +316,8 @@ unrouted net or a router violation.
 | `framer` | default, order side | 963 | 0 | 37.7% | +1,028.8 ps | +8.7 ps | +1,166.3 ps | +31.4 ps | 0 | 0 | 797 s | passed |
 | `hold_line` | default | 13,401 | 0 | 31.4% | +1,348.1 ps | +36.4 ps | +1,676.5 ps | +29.4 ps | 0 | 0 | 9,901 s | passed |
 | `sequencer` | default | 527 | 0 | 0.9% | +645.6 ps | +11.7 ps | +968.5 ps | +32.3 ps | 0 | 0 | 5,078 s | passed |
+| `notice` | default | 6,694 | 0 | 32.0% | +857.9 ps | +19.8 ps | +1,203.9 ps | +26.0 ps | 0 | 0 | 2,742 s | passed |
+| `lookup` | 256 accounts, 1,024 instruments | 8,274 | 14 | 15% | no setup violation at the clock tree step | | | | | | 1,330 s | detailed placement failed, see below |
 | `checks` | default | 29,278 | 0 | 33% after global routing | +412.2 ps after global routing | 0 violations after global routing | | | | | | detailed routing stopped, see below |
 
 Cells are counted after synthesis of the unit alone, and utilization is that of the final layout
@@ -344,20 +346,24 @@ global routing, with no hold violation, in its first run, whose detailed routing
 that CI runs had the machine. In its second run the detailed router was killed when the machine
 ran out of memory, at 8.3 GB beside two full-size syntheses, another layout and the tests. The
 sequencer's first run stopped at pin placement, because its 4,761 interface pins do not fit the die
-that its few cells need, so its core utilization is set to 0.5%, and its second run passed. The
-lookup's first run at 30% failed detailed placement after 10,034 hold buffers, so it is laid out at
-15%. The lookup at 256 accounts and 1,024 instruments, the exposure, the walker (`cancel_gen`), the
-notice, the egress and the audit units are listed in `syn/config.mk` and have not finished a
-layout. The scope lists, throttle, position, book, extractor, cancel builder and control units are
-listed and have not been laid out.
+that its few cells need, so its core utilization is set to 0.5%, and its second run passed.
+
+The lookup's first run at 30% failed detailed placement after 10,034 hold buffers, so it is laid
+out at 15%. In its second run the clock tree step found no setup violation and 1,768 endpoints with
+hold violations, the worst -606.6 ps on the host write inputs. Hold repair inserted 17,083 buffers
+and reached +0.02 ps, and then 55 of the 27,566 cells found no place within the detailed placer's
+reach, so the run stopped there. Both runs are the two attempts, so the lookup is listed in the
+known issues. The exposure, the walker (`cancel_gen`), the egress and the audit units are listed in
+`syn/config.mk` and have not finished a layout. The scope lists, throttle, position, book,
+extractor, cancel builder and control units are listed and have not been laid out.
 
 ### Sizes of the large units
 
-Besides the kill unit, seven units are past 40,000 cells at default sizes (see Area per unit). `syn/config.mk` lists each
-at the reduced sizes of the gate tests wherever its top module has the parameter (256 accounts,
-1,024 instruments, 1,024 orders, 64 position buckets and 128 book buckets). These parameters set
-only table depths and index widths, so every table, pipeline stage and port remains. Both
-extractors are one module, built on its order side.
+Besides the kill unit, seven units are past 40,000 cells at default sizes (see Area per unit).
+`syn/config.mk` lists each at the reduced sizes of the gate tests wherever its top module has the
+parameter (256 accounts, 1,024 instruments, 1,024 orders, 64 position buckets and 128 book buckets).
+These parameters set only table depths and index widths, so every table, pipeline stage and port
+remains. Both extractors are one module, built on its order side.
 
 | Unit | Top parameters | Cells | Flops | Macros | Wall time |
 | --- | --- | ---: | ---: | ---: | ---: |
@@ -421,6 +427,12 @@ top parameters set most of the logic, and grouping units only adds cells:
 - The checks unit has not finished a layout after two attempts. Its best figure is the second
   run's +412.2 ps worst setup slack at WC after global routing, with no hold violation, and its
   detailed routing was stopped twice when the machine ran out of memory (`make pnr UNIT=checks`).
+- The lookup has not finished a layout after two attempts, at 30% and at 15% core utilization.
+  Both stopped at the clock tree step when detailed placement found no place for some of the
+  hold buffers. The best figure is the second run's: no setup violation, and hold repaired to
+  +0.02 ps with 17,083 buffers, 55 of which could not be placed (`make pnr UNIT=lookup`). The
+  hold buffers come from the unit's inputs, which arrive 60 ps after the clock port while the
+  clock tree reaches the lookup's flops and macros about 600 ps later (see below).
 - `make netlist-test` has not completed a run. Its synthesis of the reduced-size block (929,970
   cells, 126,002 flops and 85 macros) took 5,321 s wall on one shared core, 2,666 s of it in ABC,
   and its reset check passed. In `make netlist-sim` the conversion of that netlist took 80 s and
