@@ -28,6 +28,9 @@ package ptg_cancel_test_pkg;
   localparam int UpperImageLength = 32;
   localparam int LongImageLength = 60;
   localparam int BankEdge = 6;
+  localparam int RecoveryVictims = 10;
+  localparam int RecoveryCycles = 3000;
+  localparam int RecoveryChecked = RecoveryCycles / FirstBeatSpacing * 4 / 5;
 
   typedef bit [31:0] word_queue_t[$];
 
@@ -1601,6 +1604,119 @@ package ptg_cancel_test_pkg;
       finish_cancel_test();
     endtask
 
+    // 48-byte orders back to back on every session, all released
+    task recovery_load(input int accounts[$]);
+      while (load_running) begin
+        ptg_stimulus s = clean_order(rng.below(NUM_SESSIONS), ORDER_NEW, 48,
+                                     instrument_pool[rng.below(4)], accounts[rng.below(accounts.size())]);
+        s.expect_reason = REASON_NONE;
+        send(s, 8);
+        load_sent++;
+      end
+    endtask
+
+    // R5: an account pass of ten orders under full load, then exact 32-cycle latency once the
+    // egress FIFO has drained
+    task test_cancel_latency_recovery();
+      int victim_sessions[$] = '{9, 11, 58};
+      int load_accounts[$];
+      int account;
+      int departed_start;
+      int backlog_start;
+      int first_seen;
+      int victims_live = 0;
+      int checked = 0;
+      int waited = 0;
+      int worst = 0;
+      longint first_cancel;
+      longint pass_end;
+      longint load_end;
+      longint drained = -1;
+      longint done;
+      ptg_cancel planned[$];
+      interval_stats_t stats;
+      string label = "account pass of ten orders under full load";
+      configure_cancel();
+      account = account_pool[5];
+      for (int i = 0; i < 4; i++) load_accounts.push_back(account_pool[i]);
+      for (int i = 0; i < RecoveryVictims; i++)
+        send(book_order(victim_sessions[i % victim_sessions.size()], account, instrument_pool[i % 4]), 8);
+      settle_book();
+      exchange_settle();
+
+      // load, then the kill once the egress runs at the full beat rate
+      departed_start = sb.departed.size();
+      backlog_start = sb.backlogs.size();
+      exchange.holding = 1'b1;
+      load_running = 1'b1;
+      fork
+        recovery_load(load_accounts);
+      join_none
+      repeat (400) @(posedge vif.clk);
+      quiet_pass(KILL_ACCOUNT, account, 48 / BEAT_BYTES - 1, label, planned, first_seen, stats);
+      if (planned.size() != RecoveryVictims)
+        ptg_log::error($sformatf("%s: the model plans %0d cancels, %0d orders were placed", label,
+                                 planned.size(), RecoveryVictims));
+      if (monitor.seen.size() <= first_seen) begin
+        ptg_log::error($sformatf("%s: no cancel left the egress", label));
+        load_running = 1'b0;
+        finish_cancel_test();
+        return;
+      end
+      first_cancel = monitor.seen[first_seen].first();
+      pass_end = monitor.seen[monitor.seen.size()-1].last();
+      while (vif.cycle < pass_end + RecoveryCycles) @(posedge vif.clk);
+      load_end = vif.cycle;
+      load_running = 1'b0;
+      while (orders.busy()) @(posedge vif.clk);
+      settle_book();
+
+      // the backlog that the cancels left, and its end
+      for (int b = backlog_start; b < sb.backlogs.size(); b++)
+        if (sb.backlogs[b].start >= first_cancel && sb.backlogs[b].start <= pass_end)
+          drained = sb.backlogs[b].finish;
+      if (drained < 0) begin
+        ptg_log::error($sformatf("%s: no released beat waited behind the cancels in cycles %0d to %0d",
+                                 label, first_cancel, pass_end));
+        drained = pass_end;
+      end
+
+      for (int k = departed_start; k < sb.departed.size(); k++) begin
+        egress_message_t m = sb.departed[k];
+        if (m.worst > worst) worst = m.worst;
+        if (!m.exact) waited++;
+        if (m.last_departure < first_cancel && !m.exact)
+          ptg_log::error($sformatf("%s: message %0d (c0 %0d) before the first cancel left after up to %0d cycles",
+                                   label, m.message, m.c0, m.worst));
+        if (m.c0 <= drained || m.c0 >= load_end) continue;
+        checked++;
+        if (!m.exact)
+          ptg_log::error($sformatf("%s: message %0d with c0 %0d, after the egress FIFO was empty in cycle %0d, left after up to %0d cycles",
+                                   label, m.message, m.c0, drained, m.worst));
+      end
+      $display("%s: cancels left in cycles %0d to %0d, %0d messages waited (up to %0d cycles), egress FIFO empty from the end of cycle %0d on",
+               label, first_cancel, pass_end, waited, worst, drained);
+      $display("%s: %0d messages admitted from cycle %0d to %0d checked for exact %0d-cycle latency, at least %0d required",
+               label, checked, drained + 1, load_end - 1, HoldLatency, RecoveryChecked);
+      if (waited == 0)
+        ptg_log::error($sformatf("%s: no released message waited behind the cancels", label));
+      if (checked < RecoveryChecked)
+        ptg_log::error($sformatf("%s: only %0d messages admitted after the egress FIFO drained, at least %0d required",
+                                 label, checked, RecoveryChecked));
+
+      // the exchange confirms every cancel
+      check_pass_registers(1'b1);
+      exchange_settle();
+      kill_write(KILL_ACCOUNT, account, 1'b0, done);
+      settle_book();
+      for (int slot = 0; slot < model.num_orders; slot++)
+        if (model.book.store[slot].live && model.book.store[slot].account == account) victims_live++;
+      if (victims_live != 0)
+        ptg_log::error($sformatf("%s: %0d orders of account %0d still live after the cancel confirms",
+                                 label, victims_live, account));
+      finish_cancel_test();
+    endtask
+
     // with MASS_CANCEL_EN = 0 the kill alone takes effect
     task test_cancel_features_off();
       int session = 4;
@@ -2745,6 +2861,7 @@ package ptg_cancel_test_pkg;
         "cancel_report_store_parity": test_cancel_report_store_parity();
         "cancel_head_parity": test_cancel_head_parity();
         "cancel_long_stall": test_cancel_long_stall();
+        "cancel_latency_recovery": test_cancel_latency_recovery();
         default: super.run_state(name, found);
       endcase
     endtask
