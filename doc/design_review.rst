@@ -141,7 +141,10 @@ it names is in the CI list.
      - A new message starts only while the egress FIFO is empty. Any backlog from a stall or cancel
        insertion therefore drains before the next message, and latency returns to 32.
      - ``gate_latency_recovery`` (egress stalls of 1, 7 and 40 cycles under full load, then exact
-       32-cycle latency for every message admitted after the FIFO drains).
+       32-cycle latency for every message admitted after the FIFO drains) and
+       ``gate_cancel_latency_recovery`` (an account pass of ten orders under full load of 48-byte
+       orders, then exact 32-cycle latency for every message admitted in the 3,000 cycles after the
+       FIFO drains).
    * - R6
      - Session 1 is killed with mass cancel while other sessions keep released messages waiting.
        Each cancel must wait 8 cycles from the previous one and then a released message goes first,

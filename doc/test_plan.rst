@@ -290,9 +290,9 @@ Rules with tests from the verification of mass cancel and of the state core
 ---------------------------------------------------------------------------
 
 The verification of mass cancel and of the state core adds the tests below, some of them new and
-some extending tests of the list. All of them but ``gate_held_write_staging`` and
-``gate_held_write_staging_two_commits`` were counted in the measured run above. Those two were
-added after it.
+some extending tests of the list. All of them but ``gate_held_write_staging``,
+``gate_held_write_staging_two_commits`` and ``gate_cancel_latency_recovery`` were counted in the
+measured run above. Those three were added after it.
 
 .. list-table:: Rules and tests of the mass-cancel and state-core verification
    :header-rows: 1
@@ -388,6 +388,9 @@ added after it.
    * - An egress stall of three quarters of a 300-cancel session pass leaves most of its cancels overdue. No cancel is presented before its due cycle, and overdue cancels leave back to back, or once the audit FIFO is full at the pace of the audit stream, one 5-beat record for every cancel
      - Kill and mass cancel
      - ``gate_cancel_long_stall``
+   * - An account pass of ten orders under full load of 48-byte orders on every session, with the egress always ready, leaves released beats waiting behind its cancels. Once the last cancel has left and the egress FIFO has drained, every message admitted in the next 3,000 cycles leaves exactly 32 cycles after it arrived, and at least 400 such messages are checked (review case R5)
+     - Order ingress, Flow control; Order ingress, Timing; Kill and mass cancel
+     - ``gate_cancel_latency_recovery``
    * - Host reads of the scope lists at the first two indexes past the table, at its size rounded up to a power of two and 64 above that, and at the largest ``TABLE_INDEX`` answer ``SLVERR``
      - Host interface; Table access
      - ``gate_state_tables``
