@@ -1144,6 +1144,130 @@ package ptg_state_test_pkg;
       check_counters();
     endtask
 
+    // an ACCOUNT field of the order's template written after the order is built
+    function void put_account(ptg_stimulus s, template_t t, bit [63:0] value);
+      ptg_builder::put(s.bytes, int'(t.fields[FIELD_ACCOUNT].offset),
+                       int'(t.fields[FIELD_ACCOUNT].width_m1) + 1, t.fields[FIELD_ACCOUNT].big_endian,
+                       value);
+    endfunction
+
+    // orders whose ACCOUNT aliases a killed account in its low bits, or is absent
+    task test_kill_account_range();
+      int sessions[2] = '{4, 5};
+      int session_absent = 20;
+      int killed_account;
+      int open_account;
+      int instrument;
+      bit [63:0] resident;
+      template_t absent;
+      longint accept;
+      configure(1'b1, 1'b0);
+      killed_account = account_pool[10];
+      open_account = account_pool[11];
+      instrument = instrument_pool[10];
+
+      // layout 3 is layout 0 without the ACCOUNT field
+      for (int kind = ORDER_NEW; kind <= ORDER_REPLACE; kind += ORDER_REPLACE - ORDER_NEW) begin
+        absent = order_template(sessions[0], kind);
+        absent.layout = 2'd3;
+        absent.fields[FIELD_ACCOUNT].present = 1'b0;
+        write_template(TableOrderTemplate, kind == ORDER_NEW ? 14 : 15, absent);
+      end
+      write_session(session_absent, 1'b1, 3);
+      commit_and_settle();
+      replay_config();
+
+      resident = new_clordid(sessions[0]);
+      send(expecting(make_order(sessions[0], ORDER_NEW, killed_account, instrument, SideBuy, 64'd500,
+                                order_ticks(sessions[0], instrument), resident),
+                     REASON_NONE, "resident order of the account to be killed"));
+      settle();
+      kill_write(KILL_ACCOUNT, killed_account, 1'b1, accept);
+      kill_write(KILL_ACCOUNT, 0, 1'b1, accept);
+      settle();
+      reg_write(RegAccountKillIndex, 32'(killed_account));
+      reg_check(RegAccountKillState, 32'h1, "ACCOUNT_KILL_STATE of the killed account");
+
+      foreach (sessions[i]) begin
+        int session = sessions[i];
+        template_t t = order_template(session, ORDER_NEW);
+        bit [63:0] field_max = (64'h1 << (8 * (int'(t.fields[FIELD_ACCOUNT].width_m1) + 1))) - 1;
+        bit [63:0] ticks = order_ticks(session, instrument);
+        bit [63:0] values[$];
+
+        // controls on the table
+        send(expecting(make_order(session, ORDER_NEW, killed_account, instrument, SideBuy, 64'd10,
+                                  ticks, new_clordid(session)),
+                       REASON_KILLED, $sformatf("session %0d, killed account %0d", session,
+                                                killed_account)));
+        send(expecting(make_order(session, ORDER_NEW, open_account, instrument, SideBuy, 64'd10,
+                                  ticks, new_clordid(session)),
+                       REASON_NONE, $sformatf("session %0d, open account %0d", session, open_account)));
+
+        // aliases of the killed account beyond the table, up to the field's width
+        values = '{64'(num_accounts), field_max - 64'(num_accounts - 1) + 64'(killed_account)};
+        for (bit [63:0] multiple = 1; multiple * 64'(num_accounts) <= field_max;
+             multiple = multiple < 4 ? multiple + 1 : 2 * multiple)
+          values.push_back(multiple * 64'(num_accounts) + 64'(killed_account));
+        foreach (values[v]) begin
+          ptg_stimulus s;
+          if (values[v] > field_max) continue;
+          s = make_order(session, ORDER_NEW, killed_account, instrument, SideBuy, 64'd10, ticks,
+                         new_clordid(session));
+          put_account(s, t, values[v]);
+          send(expecting(s, REASON_FIELD, $sformatf("session %0d, account %0d beyond the table",
+                                                    session, values[v])));
+        end
+      end
+      settle();
+
+      // a replace of the resident order with an alias of its own account
+      send(expecting(make_order(sessions[0], ORDER_REPLACE, killed_account + num_accounts,
+                                instrument, SideBuy, 64'd600, order_ticks(sessions[0], instrument),
+                                resident),
+                     REASON_FIELD, "replace with an alias of the killed account"));
+      send(expecting(make_order(sessions[0], ORDER_REPLACE, killed_account, instrument, SideBuy,
+                                64'd600, order_ticks(sessions[0], instrument), resident),
+                     REASON_KILLED, "replace with the killed account"));
+
+      // no ACCOUNT field, with a killed account in the bytes where layout 0 has it
+      for (int i = 0; i < 2; i++) begin
+        int stale = i == 0 ? killed_account : 0;
+        template_t t = order_template(sessions[0], ORDER_NEW);
+        bit [63:0] ticks = order_ticks(session_absent, instrument);
+        ptg_stimulus s = make_order(session_absent, ORDER_NEW, stale, instrument, SideBuy, 64'd10,
+                                    ticks, new_clordid(session_absent));
+        put_account(s, t, 64'(stale));
+        send(expecting(s, REASON_FIELD, $sformatf("new order without ACCOUNT, %0d in its bytes",
+                                                  stale)));
+        s = make_order(session_absent, ORDER_REPLACE, stale, instrument, SideBuy, 64'd10, ticks,
+                       new_clordid(session_absent));
+        put_account(s, t, 64'(stale));
+        send(expecting(s, REASON_FIELD, $sformatf("replace without ACCOUNT, %0d in its bytes",
+                                                  stale)));
+      end
+      settle();
+
+      // a session kill still rejects an order beyond the table, because KILLED comes before FIELD
+      kill_write(KILL_SESSION, sessions[0], 1'b1, accept);
+      settle();
+      send(expecting(make_order(sessions[0], ORDER_NEW, killed_account + num_accounts, instrument,
+                                SideBuy, 64'd10, order_ticks(sessions[0], instrument),
+                                new_clordid(sessions[0])),
+                     REASON_KILLED, "killed session, account beyond the table"));
+      settle();
+      kill_write(KILL_SESSION, sessions[0], 1'b0, accept);
+      kill_write(KILL_ACCOUNT, killed_account, 1'b0, accept);
+      kill_write(KILL_ACCOUNT, 0, 1'b0, accept);
+      settle();
+      send(expecting(make_order(sessions[0], ORDER_NEW, killed_account, instrument, SideBuy, 64'd10,
+                                order_ticks(sessions[0], instrument), new_clordid(sessions[0])),
+                     REASON_NONE, "account after its kill is cleared"));
+      settle();
+      check_order_state(sessions[0], resident, killed_account, instrument);
+      check_counters();
+    endtask
+
     // a parity error in an exposure and a position entry, then an order and a report that use it
     task parity_state_case(input int table_id, input int account, input int instrument);
       words_t data;
@@ -2269,6 +2393,7 @@ package ptg_state_test_pkg;
         "ended_pending_duplicate": test_ended_pending_duplicate();
         "report_load": test_report_load();
         "kill_timing": test_kill_timing();
+        "kill_account_range": test_kill_account_range();
         "state_parity": test_state_parity();
         "state_tables": test_state_tables();
         "book_full": test_book_full(65536);
