@@ -247,10 +247,11 @@ failing cases and fixed in the plan.
      - An order for account 4105 with account 9 killed could read account 9's kill bit.
      - medium
      - The account kill counts only with ``ACCOUNT`` present and in range.
-     - Checks unit test, ``gate_kill_account_range`` (with an account killed, new orders on both
-       layouts whose ``ACCOUNT`` aliases it beyond the table up to the field's width, and a replace
-       of its live order with an alias, are rejected with ``FIELD``, as are orders of a template
-       without ``ACCOUNT``).
+     - Checks unit test, ``gate_kill_account_range`` and ``gate_kill_account_range_default`` at
+       256 and 4,096 accounts (with an account killed, new orders on both layouts whose
+       ``ACCOUNT`` aliases it beyond the table up to the field's width, and a replace of its live
+       order with an alias, are rejected with ``FIELD``, as are orders of a template without
+       ``ACCOUNT``).
    * - S10
      - A report-raised kill and a host clear of the same bit take effect in one cycle.
      - medium

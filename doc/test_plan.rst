@@ -450,7 +450,7 @@ of the Design Review document.
      - ``gate_kill_timing``
    * - With an account and account 0 killed, a new order on either layout whose ``ACCOUNT`` lies beyond the table and matches one of them in its low bits (``NUM_ACCOUNTS``, the account plus m x ``NUM_ACCOUNTS`` for m of 1 to 4 and each further power of two within the field's width, and the largest such alias the field holds) is rejected with ``FIELD``, and so is a replace of the killed account's live order with an alias. A new order and a replace of a template without ``ACCOUNT`` are rejected with ``FIELD`` while the bytes where layout 0 places the field hold a killed account. An order and a replace for the killed account itself are rejected with ``KILLED``, an order for an unkilled account is released, and an order beyond the table in a killed session is rejected with ``KILLED``
      - Kill and mass cancel; Checks, Required fields
-     - ``gate_kill_account_range``
+     - ``gate_kill_account_range``, ``gate_kill_account_range_default``
    * - An order committing 2 to 8 cycles before or after the cancel confirm of an order at the account's limit, and a sell committing 2 to 8 cycles before or after the fill that gives its position, see the report only when they commit after it (``EXPOSURE`` and ``SHORT_SELL`` before it). The exposure and the order state are read back
      - State and commit order
      - ``gate_report_order_spacing``

@@ -1154,6 +1154,7 @@ package ptg_state_test_pkg;
     // orders whose ACCOUNT aliases a killed account in its low bits, or is absent
     task test_kill_account_range();
       int sessions[2] = '{4, 5};
+      int kinds[2] = '{ORDER_NEW, ORDER_REPLACE};
       int session_absent = 20;
       int killed_account;
       int open_account;
@@ -1167,11 +1168,11 @@ package ptg_state_test_pkg;
       instrument = instrument_pool[10];
 
       // layout 3 is layout 0 without the ACCOUNT field
-      for (int kind = ORDER_NEW; kind <= ORDER_REPLACE; kind += ORDER_REPLACE - ORDER_NEW) begin
-        absent = order_template(sessions[0], kind);
+      foreach (kinds[i]) begin
+        absent = order_template(sessions[0], kinds[i]);
         absent.layout = 2'd3;
         absent.fields[FIELD_ACCOUNT].present = 1'b0;
-        write_template(TableOrderTemplate, kind == ORDER_NEW ? 14 : 15, absent);
+        write_template(TableOrderTemplate, 14 + i, absent);
       end
       write_session(session_absent, 1'b1, 3);
       commit_and_settle();
@@ -1210,10 +1211,8 @@ package ptg_state_test_pkg;
              multiple = multiple < 4 ? multiple + 1 : 2 * multiple)
           values.push_back(multiple * 64'(num_accounts) + 64'(killed_account));
         foreach (values[v]) begin
-          ptg_stimulus s;
-          if (values[v] > field_max) continue;
-          s = make_order(session, ORDER_NEW, killed_account, instrument, SideBuy, 64'd10, ticks,
-                         new_clordid(session));
+          ptg_stimulus s = make_order(session, ORDER_NEW, killed_account, instrument, SideBuy, 64'd10,
+                                      ticks, new_clordid(session));
           put_account(s, t, values[v]);
           send(expecting(s, REASON_FIELD, $sformatf("session %0d, account %0d beyond the table",
                                                     session, values[v])));
