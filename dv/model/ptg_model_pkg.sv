@@ -480,8 +480,8 @@ package ptg_model_pkg;
     ptg_verdict racy_open[$];
     bit last_command_banked_write;
 
-    // a banked write that met the report-side hold lands in the bank that is the shadow bank when
-    // the hold ends, which a further COMMIT during the hold changes
+    // a banked write that met the hold lands in the bank that is the shadow bank when the hold
+    // ends, which a further COMMIT during the hold changes
     bit held_write_valid;
     int held_write_table;
     int held_write_index;
@@ -654,9 +654,7 @@ package ptg_model_pkg;
           if (data[0] && !host_writable(table_id)) return RespSlverr;
           if (init_state == 0) return RespSlverr;
           if (init_state == 1) return -1;
-          if (held_write_valid)
-            return report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) == 1 ?
-                RespSlverr : -1;
+          if (held_write_valid) return write_held(cycle) ? RespSlverr : -1;
           if (held_write_landed != LongintMin && cycle - held_write_landed <= TableAccessLimit &&
               idle_seen < held_write_landed)
             return -1;
@@ -767,6 +765,14 @@ package ptg_model_pkg;
       return error;
     endfunction
 
+    // a banked write in this cycle waits, for the order-side hold of the last commit or for a
+    // report that sampled an older bank
+    function bit write_held(longint cycle);
+      if (last_commit == LongintMin || last_commit >= cycle) return 1'b0;
+      return cycle - last_commit <= ShadowHoldCycles ||
+          report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) == 1;
+    endfunction
+
     function void land_held_write(longint cycle);
       if (!held_write_valid || cycle - last_commit <= ShadowHoldCycles + BankSwitchDelay) return;
       if (report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) != 0) return;
@@ -792,8 +798,7 @@ package ptg_model_pkg;
         w.image = staged_image();
         w.bad = take_inject(table_id);
         host_state_writes.push_back(w);
-      end else if (last_command_banked_write && last_commit < cycle &&
-                   report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) == 1) begin
+      end else if (last_command_banked_write && write_held(cycle)) begin
         held_write_valid = 1'b1;
         held_write_table = table_id;
         held_write_index = index;
