@@ -46,7 +46,7 @@ package ptg_throttle_test_pkg;
         "throttle_random", "throttle_buckets", "ratio_window", "ratio_saturation",
         "shadow_hold_report", "throttle_off", "ratio_commit_order", "throttle_reset",
         "throttle_tables", "report_hold_commit", "report_hold_two_commits", "held_write_staging",
-        "held_write_staging_two_commits":
+        "held_write_staging_two_commits", "held_write_order_hold":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -1274,9 +1274,17 @@ package ptg_throttle_test_pkg;
       settle();
     endtask
 
-    // a banked write held by a gapped report keeps the entry staged when its command was
-    // accepted, while the staging window and TABLE_INDEX are rewritten and every other table
-    // command is refused; with a second COMMIT during the hold it lands in the other bank
+    task commit_during_hold(output longint accept);
+      bit [1:0] response;
+      write(RegCommit, 32'h1, response, accept);
+      if (response != RespOkay) ptg_log::error("second COMMIT during the hold answered SLVERR");
+      require_held("after the second COMMIT");
+    endtask
+
+    // a banked write held by a gapped report, or with no gap by the order-side hold alone, keeps
+    // the entry staged when its command was accepted, while the staging window and TABLE_INDEX
+    // are rewritten and every other table command is refused; with a second COMMIT during the
+    // hold it lands in the other bank
     task test_held_write_staging(input int gap, input bit second_commit);
       int session = 0;
       int order_session = 3;
@@ -1293,8 +1301,10 @@ package ptg_throttle_test_pkg;
       bit [63:0] key;
       ptg_stimulus report;
       longint commit_accept;
+      longint last_commit;
       longint write_accept;
-      longint ready;
+      longint start = 0;
+      longint hold_end;
       longint busy_clear = -1;
       bit [31:0] status;
       bit [1:0] response;
@@ -1318,55 +1328,60 @@ package ptg_throttle_test_pkg;
       rewritten = '{instrument_word0(1'b0, 1'b1, rng.range(1, 9999)), limit * 8};
 
       key = new_clordid(session);
-      send(expecting(order_on(session, fill_account, instrument_pool[2], ORDER_NEW, key, 1000),
-                     REASON_NONE, "order for the gapped fill"));
-      settle();
+      if (gap > 0) begin
+        send(expecting(order_on(session, fill_account, instrument_pool[2], ORDER_NEW, key, 1000),
+                       REASON_NONE, "order for the gapped fill"));
+        settle();
+      end
 
-      // stage the entry, then COMMIT inside the fill and write at once
+      // stage the entry, then COMMIT, inside the fill when there is one, and write at once
       reg_write(RegData0, staged[0]);
       reg_write(RegData0 + 12'h4, staged[1]);
       reg_write(RegTableIndex, 32'(instrument));
-      report = fill_of(session, key, 5, gap);
-      plan_report(report, vif.cycle + 30, "gapped fill straddling a commit");
-      write(RegCommit, 32'h1, response, commit_accept, 4'hf, report.start_cycle + 4);
+      if (gap > 0) begin
+        report = fill_of(session, key, 5, gap);
+        plan_report(report, vif.cycle + 30, "gapped fill straddling a commit");
+        start = report.start_cycle + 4;
+      end
+      write(RegCommit, 32'h1, response, commit_accept, 4'hf, start);
       if (response != RespOkay) ptg_log::error("COMMIT answered SLVERR");
+      last_commit = commit_accept;
       write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, response, write_accept);
       if (response != RespOkay) ptg_log::error("instrument write in the hold answered SLVERR");
-      require_held("after its command");
 
-      // rewrite the staging window and the index while the write waits
+      // rewrite the staging window and the index while the write waits. Without a report the
+      // second COMMIT goes between the DATA writes, to meet the 24 cycles of the order-side hold.
       reg_write(RegData0, rewritten[0]);
       reg_write(RegData0 + 12'h4, rewritten[1]);
+      if (second_commit && gap == 0) commit_during_hold(last_commit);
       reg_write(RegData0 + 12'h8, 32'(rng.next()));
-      require_held("after the staging window was rewritten");
+      reg_write(RegTableIndex, 32'(other));
+      require_held("after the staging window and the index were rewritten");
 
       // every other table command is refused and leaves the window alone
-      for (int active = 0; active < 2; active++)
-        reg_write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 6'b0, 1'(active), 1'b0},
-                  RespSlverr);
-      reg_write(RegTableIndex, 32'(account));
-      reg_write(RegTableControl, {19'b0, 5'(TableAccountExposure), 8'h01}, RespSlverr);
-      reg_write(RegTableControl, {19'b0, 5'(TableAccountExposure), 8'h00}, RespSlverr);
-      reg_write(RegTableControl, {19'b0, 5'(TableOrderStore), 8'h00}, RespSlverr);
-      reg_write(RegTableIndex, 32'(other));
-      reg_write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, RespSlverr);
-      reg_write(RegTableControl, {19'b0, 5'(TableReferencePrice), 8'h01}, RespSlverr);
-      for (int w = 0; w < 2; w++) begin
-        reg_read(RegData0 + 12'(4 * w), data);
-        if (data != rewritten[w])
-          ptg_log::error($sformatf("DATA%0d reads %08h during the hold, %08h was written", w, data,
-                                   rewritten[w]));
-      end
-      require_held("after the refused table commands");
-
-      if (second_commit) begin
-        longint second_accept;
-        write(RegCommit, 32'h1, response, second_accept);
-        if (response != RespOkay) ptg_log::error("second COMMIT during the hold answered SLVERR");
-        require_held("after the second COMMIT");
+      if (gap > 0) begin
+        reg_write(RegTableIndex, 32'(instrument));
+        for (int active = 0; active < 2; active++)
+          reg_write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 6'b0, 1'(active), 1'b0},
+                    RespSlverr);
+        reg_write(RegTableIndex, 32'(account));
+        reg_write(RegTableControl, {19'b0, 5'(TableAccountExposure), 8'h01}, RespSlverr);
+        reg_write(RegTableControl, {19'b0, 5'(TableAccountExposure), 8'h00}, RespSlverr);
+        reg_write(RegTableControl, {19'b0, 5'(TableOrderStore), 8'h00}, RespSlverr);
+        reg_write(RegTableIndex, 32'(other));
+        reg_write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, RespSlverr);
+        reg_write(RegTableControl, {19'b0, 5'(TableReferencePrice), 8'h01}, RespSlverr);
+        for (int w = 0; w < 2; w++) begin
+          reg_read(RegData0 + 12'(4 * w), data);
+          if (data != rewritten[w])
+            ptg_log::error($sformatf("DATA%0d reads %08h during the hold, %08h was written", w,
+                                     data, rewritten[w]));
+        end
+        require_held("after the refused table commands");
+        if (second_commit) commit_during_hold(last_commit);
       end
 
-      // the fill ends the hold, and TABLE_BUSY clears within the access limit
+      // the hold ends, and TABLE_BUSY clears within the access limit
       do begin
         longint read_cycle = vif.cycle;
         reg_read(RegStatus, status);
@@ -1375,12 +1390,14 @@ package ptg_throttle_test_pkg;
                  vif.cycle - commit_accept < gap + HoldPollLimit);
       settle();
       check_plan();
-      ready = model.report_hold.reports.size() > 0 ? model.report_hold.reports[$].ready : -1;
-      $display("fill first beat %0d, gap %0d, commit %0d, write %0d, hold end %0d, TABLE_BUSY read clear in %0d",
-               report.c0, gap, commit_accept, write_accept, ready, busy_clear);
-      if (ready < 0 || busy_clear < 0 || busy_clear > ready + TableAccessLimit + 4)
+      hold_end = last_commit + ShadowHoldCycles;
+      if (gap > 0)
+        hold_end = model.report_hold.reports.size() > 0 ? model.report_hold.reports[$].ready : -1;
+      $display("gap %0d, commit %0d, write %0d, last commit %0d, hold end %0d, TABLE_BUSY read clear in %0d",
+               gap, commit_accept, write_accept, last_commit, hold_end, busy_clear);
+      if (hold_end < 0 || busy_clear < 0 || busy_clear > hold_end + TableAccessLimit + 4)
         ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the hold ends in cycle %0d",
-                                 busy_clear, ready));
+                                 busy_clear, hold_end));
 
       // the staged entry waits in the shadow bank, the active bank keeps the old one
       check_banked(TableInstrumentConfig, instrument, 1'b0, staged, "held entry in the shadow bank");
@@ -1399,7 +1416,7 @@ package ptg_throttle_test_pkg;
       settle();
       table_read(TableReferencePrice, other, 1'b0, entry);
       check_entry(TableAccountExposure, account, ExposureWords, entry);
-      check_order_state(session, key, fill_account, instrument_pool[2]);
+      if (gap > 0) check_order_state(session, key, fill_account, instrument_pool[2]);
       check_counters();
     endtask
 
@@ -1419,6 +1436,7 @@ package ptg_throttle_test_pkg;
         "report_hold_two_commits": test_shadow_hold_report(3000 + rng.below(3000), 1'b1, 1'b1);
         "held_write_staging": test_held_write_staging(2000 + rng.below(1000), 1'b0);
         "held_write_staging_two_commits": test_held_write_staging(2000 + rng.below(1000), 1'b1);
+        "held_write_order_hold": test_held_write_staging(0, 1'b1);
         default: super.run_state(name, found);
       endcase
     endtask
