@@ -773,9 +773,13 @@ package ptg_model_pkg;
           report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) == 1;
     endfunction
 
-    function void land_held_write(longint cycle);
-      if (!held_write_valid || cycle - last_commit <= ShadowHoldCycles + BankSwitchDelay) return;
-      if (report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) != 0) return;
+    // a write lands once its hold has surely ended, or earlier when TABLE_BUSY reads clear after
+    // the hold, because a COMMIT that software writes next must find it in its bank already
+    function void land_held_write(longint cycle, bit idle = 1'b0);
+      if (!held_write_valid) return;
+      if (idle ? write_held(cycle) : (cycle - last_commit <= ShadowHoldCycles + BankSwitchDelay ||
+          report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) != 0))
+        return;
       tables.record(held_write_table, tables.host_bank(cycle, 1'b0), held_write_index, cycle,
                     held_write_image, held_write_bad);
       held_write_valid = 1'b0;
@@ -844,6 +848,13 @@ package ptg_model_pkg;
             cycle - last_table_command > TableAccessLimit + ShadowHoldCycles;
         if (!data[StatusTableBusy] && response == RespOkay && cycle > idle_seen)
           idle_seen = cycle;
+        if (held_write_valid && !data[StatusTableBusy] && response == RespOkay &&
+            cycle > last_table_command) begin
+          if (write_held(cycle))
+            return $sformatf("STATUS read in cycle %0d shows TABLE_BUSY clear while a banked write waits for the hold",
+                             cycle);
+          land_held_write(cycle, 1'b1);
+        end
         if (data[StatusInitDone] && init_state < 2) init_state = 2;
         care = '0;
         expected = '0;
