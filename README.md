@@ -506,5 +506,8 @@ group helps, because a group only adds the cells of its neighbours.
   the pace of the five-beat audit records. The specification says only
   that overdue cancels leave back to back, so `gate_cancel_long_stall` checks that no cancel
   leaves early and none later than that pace, not the exact cycle of each.
+- No test arms `PARITY_INJECT` while a banked write waits for the shadow hold. The specification
+  does not say whether such a write takes an injection armed after its command was accepted, and
+  the model applies an injection to it only when it was armed before the command.
 - No directed kill unit test releases the overflow set during an account search. Only the random
   request streams of `kill_1` and `kill_2` reach overflow releases.
