@@ -978,8 +978,9 @@ report is neither cut short nor dropped. It is applied, or counted as invalid, w
 the bank that was active at its first beat, so it never sees a mix of old and new entries.
 
 A banked write that meets the hold is accepted with ``OKAY`` and waits with ``STATUS.TABLE_BUSY``
-set. It takes its entry from the staging window in the cycle its ``TABLE_CONTROL`` write is
-accepted, so later ``DATA`` writes do not change it. Once the hold has ended it lands in the bank that is then the shadow bank, and
+set. It takes its entry from the staging window and its index from ``TABLE_INDEX`` in the cycle its
+``TABLE_CONTROL`` write is accepted, so later writes of ``DATA`` and ``TABLE_INDEX`` do not change
+it. Once the hold has ended it lands in the bank that is then the shadow bank, and
 ``TABLE_BUSY`` clears within 64 cycles of the end of the hold. Nothing else waits for the hold:
 
 * Register reads and writes, ``KILL_CONTROL`` writes and ``COUNTER_CLEAR`` take effect as at any
