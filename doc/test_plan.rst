@@ -291,8 +291,9 @@ Rules with tests from the verification of mass cancel and of the state core
 
 The verification of mass cancel and of the state core adds the tests below, some of them new and
 some extending tests of the list. All of them but ``gate_held_write_staging``,
-``gate_held_write_staging_two_commits`` and ``gate_held_write_order_hold`` were counted in the
-measured run above. Those three were added after it.
+``gate_held_write_staging_two_commits``, ``gate_held_write_order_hold`` and
+``gate_held_write_hold_edge`` were counted in the measured run above. Those four were added after
+it.
 
 .. list-table:: Rules and tests of the mass-cancel and state-core verification
    :header-rows: 1
@@ -343,6 +344,9 @@ measured run above. Those three were added after it.
    * - A banked write held by a report keeps the entry and index it took when its TABLE_CONTROL write was accepted while DATA and TABLE_INDEX are rewritten, every other table command answers SLVERR and changes neither a table nor DATA, and the entry lands in the shadow bank of the end of the hold, also after a second COMMIT during the hold, where its readback and the verdicts of orders on it after the next COMMIT show it. The same holds for a write held by the order-side hold alone, with the DATA writes and a second COMMIT inside its 24 cycles
      - Control, Shadow hold; Table access
      - ``gate_held_write_staging``, ``gate_held_write_staging_two_commits``, ``gate_held_write_order_hold``
+   * - After a COMMIT in cycle w with no report in progress, STATUS reads SHADOW_HOLD set in w + 24 and clear in w + 25. A banked write accepted in w + 24 is held and keeps the entry and index of its TABLE_CONTROL write while DATA and TABLE_INDEX are rewritten, and one accepted in w + 25 completes as an ordinary write. Both land in the shadow bank of that COMMIT with TABLE_BUSY clear within 64 cycles of the end of the hold or of the write. A write held when a second COMMIT is written in w + 24 lands in the shadow bank after the second flip. Readbacks of both banks and the verdicts of orders after the next COMMITs show each entry in its bank
+     - Control, Shadow hold; Table access
+     - ``gate_held_write_hold_edge``
    * - The live count of a pair is kept modulo 2^16 and reads as zero with all 65,536 orders of a full book on one pair, goes back to 65,535 when one ends, and the entry is not freed at the wrap
      - Exposure and position
      - ``gate_live_count_wrap``

@@ -46,7 +46,7 @@ package ptg_throttle_test_pkg;
         "throttle_random", "throttle_buckets", "ratio_window", "ratio_saturation",
         "shadow_hold_report", "throttle_off", "ratio_commit_order", "throttle_reset",
         "throttle_tables", "report_hold_commit", "report_hold_two_commits", "held_write_staging",
-        "held_write_staging_two_commits", "held_write_order_hold":
+        "held_write_staging_two_commits", "held_write_order_hold", "held_write_hold_edge":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -1274,6 +1274,25 @@ package ptg_throttle_test_pkg;
       settle();
     endtask
 
+    task configure_unstalled();
+      configure(1'b1, 1'b0);
+      egress.ready_percent = 100;
+      notices.ready_percent = 100;
+      audits.ready_percent = 100;
+    endtask
+
+    // the first STATUS read with TABLE_BUSY clear, or -1, once the hold and the access have ended
+    task wait_busy_clear(input longint since, input int limit, output longint busy_clear);
+      bit [31:0] status;
+      busy_clear = -1;
+      do begin
+        longint read_cycle = vif.cycle;
+        reg_read(RegStatus, status);
+        if (!status[StatusTableBusy] && busy_clear < 0) busy_clear = read_cycle;
+      end while ((status[StatusShadowHold] || status[StatusTableBusy]) &&
+                 vif.cycle - since < limit);
+    endtask
+
     task commit_during_hold(output longint accept);
       bit [1:0] response;
       write(RegCommit, 32'h1, response, accept);
@@ -1305,14 +1324,10 @@ package ptg_throttle_test_pkg;
       longint write_accept;
       longint start = 0;
       longint hold_end;
-      longint busy_clear = -1;
-      bit [31:0] status;
+      longint busy_clear;
       bit [1:0] response;
       words_t entry;
-      configure(1'b1, 1'b0);
-      egress.ready_percent = 100;
-      notices.ready_percent = 100;
-      audits.ready_percent = 100;
+      configure_unstalled();
       fill_account = account_pool[2];
       account = account_pool[4];
       instrument = instrument_pool[5];
@@ -1382,12 +1397,7 @@ package ptg_throttle_test_pkg;
       end
 
       // the hold ends, and TABLE_BUSY clears within the access limit
-      do begin
-        longint read_cycle = vif.cycle;
-        reg_read(RegStatus, status);
-        if (!status[StatusTableBusy] && busy_clear < 0) busy_clear = read_cycle;
-      end while ((status[StatusShadowHold] || status[StatusTableBusy]) &&
-                 vif.cycle - commit_accept < gap + HoldPollLimit);
+      wait_busy_clear(commit_accept, gap + HoldPollLimit, busy_clear);
       settle();
       check_plan();
       hold_end = last_commit + ShadowHoldCycles;
@@ -1420,6 +1430,140 @@ package ptg_throttle_test_pkg;
       check_counters();
     endtask
 
+    function bit [63:0] instrument_in_bank(int instrument, int bank);
+      return model.tables.find(TableInstrumentConfig, bank, instrument, LongintMax).image[63:0];
+    endfunction
+
+    task check_both_banks(input int instrument, input bit [63:0] entry[2], input string what);
+      int active = model.tables.host_bank(vif.cycle, 1'b1);
+      for (int bank = 0; bank < 2; bank++)
+        check_banked(TableInstrumentConfig, instrument, 1'(bank == active),
+                     '{entry[bank][31:0], entry[bank][63:32]}, $sformatf("%s, bank %0d", what, bank));
+    endtask
+
+    // SHADOW_HOLD read in w + offset after a COMMIT in w
+    task status_at_hold_edge(input int offset);
+      ptg_host_request request = new();
+      longint commit_accept;
+      bit expected;
+      commit(commit_accept);
+      request.address = RegStatus;
+      request.start_cycle = commit_accept + offset;
+      host.reads.push_back(request);
+      while (!request.done) @(posedge vif.clk);
+      @(posedge vif.clk);
+      expected = model.write_held(request.accept);
+      $display("COMMIT %0d, STATUS read %0d reads 0x%08h", commit_accept, request.accept,
+               request.data);
+      if (request.accept != commit_accept + offset)
+        ptg_log::error($sformatf("STATUS read accepted in cycle %0d, w + %0d is %0d", request.accept,
+                                 offset, commit_accept + offset));
+      if (expected != (request.accept - commit_accept <= ShadowHoldCycles))
+        ptg_log::error($sformatf("the model gives SHADOW_HOLD %0d in w + %0d", expected,
+                                 request.accept - commit_accept));
+      if (request.data[StatusShadowHold] != expected)
+        ptg_log::error($sformatf("STATUS read in w + %0d shows SHADOW_HOLD %0d, the model gives %0d",
+                                 request.accept - commit_accept, request.data[StatusShadowHold],
+                                 expected));
+    endtask
+
+    // COMMIT in cycle w and a banked write of a new entry in w + write_offset. A held write gets
+    // its staging window and TABLE_INDEX rewritten, and a second COMMIT in w + commit_offset when
+    // that is not zero.
+    task write_at_hold_edge(input int instrument, input int other, input int write_offset,
+                            input int commit_offset, input bit [31:0] limit);
+      bit [63:0] entry[2];
+      bit [63:0] other_entry[2];
+      bit [31:0] staged[$];
+      longint commit_accept;
+      longint write_accept;
+      longint last_commit;
+      longint hold_end;
+      longint busy_clear;
+      bit held;
+      bit [1:0] response;
+      for (int bank = 0; bank < 2; bank++) begin
+        entry[bank] = instrument_in_bank(instrument, bank);
+        other_entry[bank] = instrument_in_bank(other, bank);
+      end
+      staged = '{entry[model.tables.host_bank(vif.cycle, 1'b1)][31:0], limit};
+
+      reg_write(RegData0, staged[0]);
+      reg_write(RegData0 + 12'h4, staged[1]);
+      reg_write(RegTableIndex, 32'(instrument));
+      commit(commit_accept);
+      last_commit = commit_accept;
+      write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, response, write_accept,
+            4'hf, commit_accept + write_offset);
+      if (response != RespOkay) ptg_log::error("instrument write after the COMMIT answered SLVERR");
+      @(posedge vif.clk);
+      held = model.held_write_valid;
+      if (commit_offset == 0 && write_accept != commit_accept + write_offset)
+        ptg_log::error($sformatf("instrument write accepted in cycle %0d, w + %0d is %0d",
+                                 write_accept, write_offset, commit_accept + write_offset));
+      if (held != (write_accept - commit_accept <= ShadowHoldCycles))
+        ptg_log::error($sformatf("the model %s the write in w + %0d", held ? "holds" : "does not hold",
+                                 write_accept - commit_accept));
+
+      if (held) begin
+        reg_write(RegData0, instrument_word0(1'b0, 1'b1, rng.range(1, 9999)));
+        reg_write(RegData0 + 12'h4, limit * 8);
+        reg_write(RegTableIndex, 32'(other));
+      end
+      if (commit_offset > 0) begin
+        write(RegCommit, 32'h1, response, last_commit, 4'hf, commit_accept + commit_offset);
+        if (last_commit != commit_accept + commit_offset)
+          ptg_log::error($sformatf("second COMMIT accepted in cycle %0d, w + %0d is %0d", last_commit,
+                                   commit_offset, commit_accept + commit_offset));
+        require_held("after the second COMMIT");
+      end
+
+      wait_busy_clear(write_accept, HoldPollLimit, busy_clear);
+      hold_end = last_commit + ShadowHoldCycles > write_accept ? last_commit + ShadowHoldCycles :
+          write_accept;
+      $display("COMMIT %0d, write %0d, last COMMIT %0d, TABLE_BUSY read clear in %0d",
+               commit_accept, write_accept, last_commit, busy_clear);
+      if (busy_clear < 0 || busy_clear > hold_end + TableAccessLimit + 4)
+        ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the hold ends in cycle %0d",
+                                 busy_clear, hold_end));
+
+      // the entry lands in the shadow bank of the last COMMIT
+      entry[model.tables.host_bank(vif.cycle, 1'b0)] = {staged[1], staged[0]};
+      check_both_banks(instrument, entry, $sformatf("write in w + %0d", write_offset));
+      check_both_banks(other, other_entry, "entry at the rewritten index");
+    endtask
+
+    // banked writes in the last cycle of the order-side hold and in the first after it, and a
+    // second COMMIT in the last cycle while a write waits
+    task test_held_write_hold_edge();
+      int session = 3;
+      int account;
+      int instruments[3];
+      int other;
+      bit [31:0] limits[3];
+      configure_unstalled();
+      account = account_pool[4];
+      other = instrument_pool[8];
+      foreach (instruments[i]) begin
+        instruments[i] = instrument_pool[5 + i];
+        limits[i] = 32'(rng.range(100, 900));
+      end
+
+      status_at_hold_edge(ShadowHoldCycles);
+      status_at_hold_edge(ShadowHoldCycles + 1);
+      write_at_hold_edge(instruments[0], other, ShadowHoldCycles, 0, limits[0]);
+      write_at_hold_edge(instruments[1], other, ShadowHoldCycles + 1, 0, limits[1]);
+      write_at_hold_edge(instruments[2], other, 1, ShadowHoldCycles, limits[2]);
+
+      // the last two entries share a bank, and the first is in the other one
+      commit_and_settle();
+      for (int i = 1; i < 3; i++)
+        quantity_orders(session, account, instruments[i], limits[i], REASON_MAX_QUANTITY, "new entry active");
+      commit_and_settle();
+      quantity_orders(session, account, instruments[0], limits[0], REASON_MAX_QUANTITY, "new entry active");
+      check_counters();
+    endtask
+
     virtual task run_state(input string name, output bit found);
       found = 1'b1;
       case (name)
@@ -1437,6 +1581,7 @@ package ptg_throttle_test_pkg;
         "held_write_staging": test_held_write_staging(2000 + rng.below(1000), 1'b0);
         "held_write_staging_two_commits": test_held_write_staging(2000 + rng.below(1000), 1'b1);
         "held_write_order_hold": test_held_write_staging(0, 1'b1);
+        "held_write_hold_edge": test_held_write_hold_edge();
         default: super.run_state(name, found);
       endcase
     endtask
