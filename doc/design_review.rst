@@ -351,7 +351,10 @@ below).
        accesses do not wait, while a further table command answers ``SLVERR`` as for any busy
        access.
      - Control unit test (a report held for several thousand cycles across two commits),
-       ``gate_report_hold_commit``, ``gate_report_hold_two_commits``.
+       ``gate_report_hold_commit``, ``gate_report_hold_two_commits``, and the held-write tests
+       ``gate_held_write_staging`` and ``gate_held_write_staging_two_commits`` (a banked write held
+       by a report), ``gate_held_write_order_hold`` and ``gate_held_write_hold_edge`` (held by the
+       order-side hold alone).
    * - T9
      - "First beat before the commit" can be read as before w, while the bank flips at w + 4.
      - medium
