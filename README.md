@@ -509,5 +509,12 @@ group helps, because a group only adds the cells of its neighbours.
 - No test arms `PARITY_INJECT` while a banked write waits for the shadow hold. The specification
   does not say whether such a write takes an injection armed after its command was accepted, and
   the model applies an injection to it only when it was armed before the command.
+- No top-level test writes `COMMIT` while a banked write is busy after its hold has ended. The
+  specification lets that `COMMIT` flip the bank before or after the write lands, and the model
+  takes one of the two. It lands the write after such a `COMMIT` written within 28 cycles of the
+  previous one, or while a report may still hold the bank, and before it otherwise.
+- The model's check of every `STATUS` read leaves `SHADOW_HOLD` out until 29 cycles after the last
+  `COMMIT`. The order-side hold is checked only by tests that read the bit themselves, and only
+  `gate_held_write_hold_edge` reads it in its last cycle (w + 24) and the first after it.
 - No directed kill unit test releases the overflow set during an account search. Only the random
   request streams of `kill_1` and `kill_2` reach overflow releases.
