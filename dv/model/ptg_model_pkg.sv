@@ -765,12 +765,16 @@ package ptg_model_pkg;
       return error;
     endfunction
 
-    // a banked write in this cycle waits, for the order-side hold of the last commit or for a
-    // report that sampled an older bank
+    // a banked write in this cycle waits, for the order-side hold of the last commit before it or
+    // for a report that sampled an older bank. A COMMIT in the same cycle does not count, so a
+    // second COMMIT of a hold leaves its own cycle held by the first.
     function bit write_held(longint cycle);
-      if (last_commit == LongintMin || last_commit >= cycle) return 1'b0;
-      return cycle - last_commit <= ShadowHoldCycles ||
-          report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) == 1;
+      for (int i = tables.commits.size() - 1; i >= 0; i--) begin
+        if (tables.commits[i] >= cycle) continue;
+        if (cycle - tables.commits[i] <= ShadowHoldCycles) return 1'b1;
+        break;
+      end
+      return report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) == 1;
     endfunction
 
     // a write lands once its hold has surely ended, or earlier when TABLE_BUSY reads clear after

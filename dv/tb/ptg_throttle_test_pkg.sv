@@ -46,7 +46,8 @@ package ptg_throttle_test_pkg;
         "throttle_random", "throttle_buckets", "ratio_window", "ratio_saturation",
         "shadow_hold_report", "throttle_off", "ratio_commit_order", "throttle_reset",
         "throttle_tables", "report_hold_commit", "report_hold_two_commits", "held_write_staging",
-        "held_write_staging_two_commits", "held_write_order_hold", "held_write_hold_edge":
+        "held_write_staging_two_commits", "held_write_order_hold", "held_write_hold_edge",
+        "shadow_hold_status":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -1467,6 +1468,73 @@ package ptg_throttle_test_pkg;
                                  expected));
     endtask
 
+    // a COMMIT in cycle w, a second one in w + second when that is not zero, and a STATUS read
+    // in w + offset, each placed in its own cycle
+    task status_after_commits(input int second, input int offset);
+      ptg_host_request commits[$];
+      ptg_host_request request = new();
+      int planned[$];
+      longint start;
+      bit expected;
+      bit rule = 1'b0;
+      wait_idle_status(vif.cycle, TableAccessLimit + ShadowHoldCycles);
+      start = vif.cycle + 4;
+      planned.push_back(0);
+      if (second > 0) planned.push_back(second);
+      foreach (planned[i]) begin
+        ptg_host_request write_request = new();
+        write_request.write = 1'b1;
+        write_request.address = RegCommit;
+        write_request.data = 32'h1;
+        write_request.strobe = 4'hf;
+        write_request.start_cycle = start + planned[i];
+        host.writes.push_back(write_request);
+        commits.push_back(write_request);
+      end
+      request.address = RegStatus;
+      request.start_cycle = start + offset;
+      host.reads.push_back(request);
+      while (!request.done || !commits[$].done) @(posedge vif.clk);
+      repeat (2) @(posedge vif.clk);
+
+      foreach (commits[i]) begin
+        if (commits[i].response != RespOkay)
+          ptg_log::error($sformatf("COMMIT in w + %0d answered %0d", planned[i], commits[i].response));
+        if (commits[i].accept != start + planned[i])
+          ptg_log::error($sformatf("COMMIT accepted in cycle %0d, planned for %0d", commits[i].accept,
+                                   start + planned[i]));
+        if (request.accept > commits[i].accept &&
+            request.accept - commits[i].accept <= ShadowHoldCycles)
+          rule = 1'b1;
+      end
+      if (request.accept != start + offset)
+        ptg_log::error($sformatf("STATUS read accepted in cycle %0d, w + %0d is %0d", request.accept,
+                                 offset, start + offset));
+      expected = model.write_held(request.accept);
+      $display("COMMIT %0d, second COMMIT %0s, STATUS read %0d reads 0x%08h", commits[0].accept,
+               second > 0 ? $sformatf("%0d", commits[$].accept) : "none", request.accept,
+               request.data);
+      if (expected != rule)
+        ptg_log::error($sformatf("the model gives SHADOW_HOLD %0d in w + %0d with a second COMMIT in w + %0d",
+                                 expected, offset, second));
+      if (request.data[StatusShadowHold] != expected)
+        ptg_log::error($sformatf("STATUS read in w + %0d shows SHADOW_HOLD %0d, the model gives %0d (second COMMIT in w + %0d)",
+                                 offset, request.data[StatusShadowHold], expected, second));
+    endtask
+
+    // SHADOW_HOLD read in every cycle of the order-side hold of one COMMIT and around its end, and
+    // around a second COMMIT written early in the hold, in its last cycle and just after it
+    task test_shadow_hold_status();
+      int seconds[4] = '{2, 12, ShadowHoldCycles, ShadowHoldCycles + 1};
+      int around[6] = '{-1, 0, 1, ShadowHoldCycles - 1, ShadowHoldCycles, ShadowHoldCycles + 1};
+      configure_unstalled();
+      for (int offset = 0; offset <= ShadowHoldCycles + BankSwitchDelay + 1; offset++)
+        status_after_commits(0, offset);
+      foreach (seconds[i])
+        foreach (around[j]) status_after_commits(seconds[i], seconds[i] + around[j]);
+      check_counters();
+    endtask
+
     // COMMIT in cycle w and a banked write of a new entry in w + write_offset. A held write gets
     // its staging window and TABLE_INDEX rewritten, and a second COMMIT in w + commit_offset when
     // that is not zero.
@@ -1582,6 +1650,7 @@ package ptg_throttle_test_pkg;
         "held_write_staging_two_commits": test_held_write_staging(2000 + rng.below(1000), 1'b1);
         "held_write_order_hold": test_held_write_staging(0, 1'b1);
         "held_write_hold_edge": test_held_write_hold_edge();
+        "shadow_hold_status": test_shadow_hold_status();
         default: super.run_state(name, found);
       endcase
     endtask
