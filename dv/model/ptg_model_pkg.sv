@@ -489,6 +489,12 @@ package ptg_model_pkg;
     bit held_write_bad;
     longint held_write_landed;
 
+    // A COMMIT written after the hold while a held write is still busy may flip the bank before
+    // or after the write lands. With held_write_either set the write then waits for the test to
+    // read which bank the gate chose, and the cycle of that COMMIT is kept in held_write_race.
+    bit held_write_either;
+    longint held_write_race;
+
     // host-visible registers
     bit [31:0] staging[STAGING_WORDS];
     bit [19:0] table_index;
@@ -556,6 +562,7 @@ package ptg_model_pkg;
       last_command_banked_write = 1'b0;
       held_write_valid = 1'b0;
       held_write_landed = LongintMin;
+      held_write_race = LongintMin;
       foreach (staging[i]) staging[i] = '0;
       table_index = '0;
       irq_status = '0;
@@ -727,6 +734,10 @@ package ptg_model_pkg;
       int expected;
       string error = "";
       address[1:0] = 2'b00;
+      if (held_write_either && held_write_valid && held_write_race == LongintMin &&
+          address == RegCommit && data[0] && strobe == 4'hf && response == RespOkay &&
+          !write_held(cycle))
+        held_write_race = cycle;
       land_held_write(cycle);
       expected = expected_write_response(cycle, address, data, strobe);
       if (expected >= 0 && response != 2'(expected))
@@ -780,7 +791,7 @@ package ptg_model_pkg;
     // a write lands once its hold has surely ended, or earlier when TABLE_BUSY reads clear after
     // the hold, because a COMMIT that software writes next must find it in its bank already
     function void land_held_write(longint cycle, bit idle = 1'b0);
-      if (!held_write_valid) return;
+      if (!held_write_valid || held_write_race != LongintMin) return;
       if (idle ? write_held(cycle) : (cycle - last_commit <= ShadowHoldCycles + BankSwitchDelay ||
           report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) != 0))
         return;
@@ -788,6 +799,16 @@ package ptg_model_pkg;
                     held_write_image, held_write_bad);
       held_write_valid = 1'b0;
       held_write_landed = cycle;
+    endfunction
+
+    // the write of a race landed in the shadow bank before the flip of that COMMIT, or after it
+    function void settle_held_write(bit early);
+      longint at = early ? held_write_race - 1 : held_write_race + BankSwitchDelay;
+      tables.record(held_write_table, tables.host_bank(at, 1'b0), held_write_index, at,
+                    held_write_image, held_write_bad);
+      held_write_valid = 1'b0;
+      held_write_landed = at;
+      held_write_race = LongintMin;
     endfunction
 
     function void table_command(longint cycle, bit [31:0] data);
@@ -835,6 +856,8 @@ package ptg_model_pkg;
         last_table_read = cycle;
         last_read_bad = v.bad;
         foreach (staging[i]) staging[i] = image[32*i+:32];
+        staging_uncertain = held_write_race != LongintMin && table_id == held_write_table &&
+            index == held_write_index;
         if (v.bad) parity_event(table_id, index);
       end
     endfunction
@@ -852,8 +875,8 @@ package ptg_model_pkg;
             cycle - last_table_command > TableAccessLimit + ShadowHoldCycles;
         if (!data[StatusTableBusy] && response == RespOkay && cycle > idle_seen)
           idle_seen = cycle;
-        if (held_write_valid && !data[StatusTableBusy] && response == RespOkay &&
-            cycle > last_table_command) begin
+        if (held_write_valid && held_write_race == LongintMin && !data[StatusTableBusy] &&
+            response == RespOkay && cycle > last_table_command) begin
           if (write_held(cycle))
             return $sformatf("STATUS read in cycle %0d shows TABLE_BUSY clear while a banked write waits for the hold",
                              cycle);

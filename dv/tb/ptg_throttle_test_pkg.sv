@@ -47,7 +47,7 @@ package ptg_throttle_test_pkg;
         "shadow_hold_report", "throttle_off", "ratio_commit_order", "throttle_reset",
         "throttle_tables", "report_hold_commit", "report_hold_two_commits", "held_write_staging",
         "held_write_staging_two_commits", "held_write_order_hold", "held_write_hold_edge",
-        "shadow_hold_status":
+        "shadow_hold_status", "held_write_commit_race":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -1535,6 +1535,123 @@ package ptg_throttle_test_pkg;
       check_counters();
     endtask
 
+    function bit same_instrument_entry(words_t data, bit [63:0] entry);
+      image_t mask = ptg_tables::mask(TableInstrumentConfig);
+      return ((data[0] ^ entry[31:0]) & mask[31:0]) == 0 &&
+          ((data[1] ^ entry[63:32]) & mask[63:32]) == 0;
+    endfunction
+
+    // COMMIT in cycle w, a banked write held by its order-side hold, and a second COMMIT in
+    // w + commit_offset after the hold, while the write may still be busy. The write lands in the
+    // shadow bank before the flip of the second COMMIT or in the one after it, and the test reads
+    // both banks to learn which before the model takes that outcome.
+    task commit_after_hold(input int instrument, input int commit_offset, input bit [31:0] limit,
+                           output bit early);
+      bit [63:0] entry[2];
+      bit [63:0] staged;
+      bit holds[2];
+      bit keeps[2];
+      words_t data;
+      longint commit_accept;
+      longint write_accept;
+      longint second_accept;
+      longint busy_clear;
+      int first_bank;
+      int active;
+      bit [1:0] response;
+      for (int bank = 0; bank < 2; bank++) entry[bank] = instrument_in_bank(instrument, bank);
+      staged = {limit, entry[model.tables.host_bank(vif.cycle, 1'b1)][31:0]};
+      if (staged == entry[0] || staged == entry[1])
+        ptg_log::error($sformatf("limit %0d of instrument %0d is already in a bank", limit,
+                                 instrument));
+
+      reg_write(RegData0, staged[31:0]);
+      reg_write(RegData0 + 12'h4, staged[63:32]);
+      reg_write(RegTableIndex, 32'(instrument));
+      commit(commit_accept);
+      write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, response, write_accept);
+      if (response != RespOkay) ptg_log::error("instrument write after the COMMIT answered SLVERR");
+      repeat (2) @(posedge vif.clk);
+      if (!model.held_write_valid)
+        ptg_log::error($sformatf("the model does not hold the write in w + %0d",
+                                 write_accept - commit_accept));
+      write(RegCommit, 32'h1, response, second_accept, 4'hf, commit_accept + commit_offset);
+      if (response != RespOkay) ptg_log::error("second COMMIT answered SLVERR");
+      if (second_accept != commit_accept + commit_offset)
+        ptg_log::error($sformatf("second COMMIT accepted in cycle %0d, w + %0d is %0d",
+                                 second_accept, commit_offset, commit_accept + commit_offset));
+      repeat (2) @(posedge vif.clk);
+      if (model.held_write_race != second_accept)
+        ptg_log::error($sformatf("the model does not race the write against the COMMIT in w + %0d",
+                                 second_accept - commit_accept));
+      first_bank = model.tables.host_bank(second_accept, 1'b0);
+
+      // Whether a write that lands after the flip also waits for the hold of the second COMMIT is
+      // left open, so TABLE_BUSY is given until 64 cycles after the later hold.
+      wait_busy_clear(commit_accept, HoldPollLimit, busy_clear);
+      $display("COMMIT %0d, write %0d, second COMMIT %0d, TABLE_BUSY read clear in %0d",
+               commit_accept, write_accept, second_accept, busy_clear);
+      if (busy_clear < 0 || busy_clear > second_accept + ShadowHoldCycles + TableAccessLimit + 4)
+        ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the later hold ends in cycle %0d",
+                                 busy_clear, second_accept + ShadowHoldCycles));
+
+      // the entry is in exactly one bank, and the other keeps its old one
+      active = model.tables.host_bank(vif.cycle, 1'b1);
+      for (int bank = 0; bank < 2; bank++) begin
+        table_read(TableInstrumentConfig, instrument, 1'(bank == active), data);
+        holds[bank] = same_instrument_entry(data, staged);
+        keeps[bank] = same_instrument_entry(data, entry[bank]);
+        $display("bank %0d reads %08h %08h", bank, data[0], data[1]);
+      end
+      early = holds[first_bank] && keeps[1 - first_bank];
+      if (!early && !(holds[1 - first_bank] && keeps[first_bank]))
+        ptg_log::error($sformatf("COMMIT in w + %0d: the entry reads in bank 0 %0d and bank 1 %0d, the old entry in bank 0 %0d and bank 1 %0d",
+                                 commit_offset, holds[0], holds[1], keeps[0], keeps[1]));
+      model.settle_held_write(early);
+      $display("COMMIT in w + %0d: the write landed %s the flip", commit_offset,
+               early ? "before" : "after");
+      entry[early ? first_bank : 1 - first_bank] = staged;
+      check_both_banks(instrument, entry, $sformatf("COMMIT in w + %0d", commit_offset));
+    endtask
+
+    // second COMMITs in the first cycles after the order-side hold and later while the write may
+    // still be busy, with the verdicts of each entry once its bank is active
+    task test_held_write_commit_race();
+      int session = 3;
+      int account;
+      int offsets[4] = '{ShadowHoldCycles + 1, ShadowHoldCycles + 2, ShadowHoldCycles + 5,
+                         ShadowHoldCycles + 16};
+      int instruments[4];
+      bit [31:0] limits[4];
+      bit early[4];
+      int outcomes[2] = '{0, 0};
+      configure_unstalled();
+      model.held_write_either = 1'b1;
+      account = account_pool[4];
+      foreach (instruments[i]) begin
+        instruments[i] = instrument_pool[5 + i];
+        limits[i] = 32'(rng.range(100, 900));
+      end
+
+      foreach (offsets[i]) begin
+        commit_after_hold(instruments[i], offsets[i], limits[i], early[i]);
+        outcomes[early[i]]++;
+        if (early[i])
+          quantity_orders(session, account, instruments[i], limits[i], REASON_MAX_QUANTITY,
+                          "entry landed before the flip");
+      end
+      $display("writes landed before the flip %0d, after it %0d", outcomes[1], outcomes[0]);
+
+      // the entries that landed after their flip are active after one more COMMIT
+      commit_and_settle();
+      foreach (offsets[i])
+        if (!early[i])
+          quantity_orders(session, account, instruments[i], limits[i], REASON_MAX_QUANTITY,
+                          "entry landed after the flip");
+      model.held_write_either = 1'b0;
+      check_counters();
+    endtask
+
     // COMMIT in cycle w and a banked write of a new entry in w + write_offset. A held write gets
     // its staging window and TABLE_INDEX rewritten, and a second COMMIT in w + commit_offset when
     // that is not zero.
@@ -1651,6 +1768,7 @@ package ptg_throttle_test_pkg;
         "held_write_order_hold": test_held_write_staging(0, 1'b1);
         "held_write_hold_edge": test_held_write_hold_edge();
         "shadow_hold_status": test_shadow_hold_status();
+        "held_write_commit_race": test_held_write_commit_race();
         default: super.run_state(name, found);
       endcase
     endtask
