@@ -292,8 +292,9 @@ Rules with tests from the verification of mass cancel and of the state core
 The verification of mass cancel and of the state core adds the tests below, some of them new and
 some extending tests of the list. All of them but ``gate_held_write_staging``,
 ``gate_held_write_staging_two_commits``, ``gate_held_write_order_hold``,
-``gate_held_write_hold_edge``, ``gate_held_write_commit_race`` and ``gate_shadow_hold_status``
-were counted in the measured run above. Those six were added after it.
+``gate_held_write_hold_edge``, ``gate_held_write_commit_race``, ``gate_held_write_inject`` and
+``gate_shadow_hold_status`` were counted in the measured run above. Those seven were added after
+it.
 
 .. list-table:: Rules and tests of the mass-cancel and state-core verification
    :header-rows: 1
@@ -350,6 +351,9 @@ were counted in the measured run above. Those six were added after it.
    * - A COMMIT written after the order-side hold of a held banked write, in w + 25, w + 26, w + 29 or w + 40 while the write may still be busy, leaves the entry in exactly one bank, the shadow bank before its flip or the one after it, and the other bank keeps its entry. TABLE_BUSY clears within 64 cycles of the end of the later hold, and the verdicts of orders show the entry once its bank is active. The specification leaves open which bank takes the entry, so the test reads both banks and the model then takes the outcome read
      - Control, Shadow hold; Table access
      - ``gate_held_write_commit_race``
+   * - PARITY_INJECT armed for the table of a banked write while the write waits for the order-side hold, just after its TABLE_CONTROL write or in w + 24, is taken by exactly one write. When ARM reads clear once TABLE_BUSY has cleared, the held entry reads back with TABLE_PARITY set, and otherwise the next write to the table stores inverted parity and clears ARM. The entry reads back intact in either case, and a later write without an injection stores good parity. The specification leaves open which of the two writes takes the injection, so the test reads ARM and the model then takes the outcome read
+     - Host interface; Control, Shadow hold; Table access
+     - ``gate_held_write_inject``
    * - With no report in progress, STATUS reads SHADOW_HOLD clear in the cycle w of a COMMIT that meets no hold, set in every cycle from w + 1 to w + 24 and clear from w + 25 to w + 29. With a second COMMIT in w2 = w + 2, w + 12, w + 24 or w + 25, a read in cycle r = w2 - 1, w2, w2 + 1, w2 + 23, w2 + 24 or w2 + 25 shows SHADOW_HOLD set exactly when w + 1 <= r <= w + 24 or w2 + 1 <= r <= w2 + 24, so a read in the cycle of the second COMMIT shows the hold of the first alone
      - Control, Shadow hold
      - ``gate_shadow_hold_status``

@@ -801,6 +801,13 @@ package ptg_model_pkg;
       held_write_landed = cycle;
     endfunction
 
+    // an injection armed while the last held write waited, taken by that write when it landed
+    function void take_inject_late();
+      tables.record(held_write_table, tables.host_bank(held_write_landed, 1'b0), held_write_index,
+                    held_write_landed, held_write_image, 1'b1);
+      inject_armed = 1'b0;
+    endfunction
+
     // the write of a race landed in the shadow bank before the flip of that COMMIT, or after it
     function void settle_held_write(bit early);
       longint at = early ? held_write_race - 1 : held_write_race + BankSwitchDelay;

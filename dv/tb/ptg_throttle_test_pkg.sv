@@ -47,7 +47,7 @@ package ptg_throttle_test_pkg;
         "shadow_hold_report", "throttle_off", "ratio_commit_order", "throttle_reset",
         "throttle_tables", "report_hold_commit", "report_hold_two_commits", "held_write_staging",
         "held_write_staging_two_commits", "held_write_order_hold", "held_write_hold_edge",
-        "shadow_hold_status", "held_write_commit_race":
+        "shadow_hold_status", "held_write_commit_race", "held_write_inject":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -1652,6 +1652,86 @@ package ptg_throttle_test_pkg;
       check_counters();
     endtask
 
+    // PARITY_INJECT armed for the table of a banked write while the write waits for the
+    // order-side hold, in w + arm_offset after the COMMIT in w. Either the held write or the next
+    // write to the table stores inverted parity, and ARM clears after that write.
+    task inject_during_hold(input int instrument, input int arm_offset, input bit [31:0] limit,
+                            output bit taken);
+      bit [31:0] staged[$];
+      bit [31:0] inject;
+      bit [31:0] status;
+      longint commit_accept;
+      longint write_accept;
+      longint arm_accept;
+      longint busy_clear;
+      bit [1:0] response;
+      staged = '{instrument_in_bank(instrument, model.tables.host_bank(vif.cycle, 1'b1))[31:0],
+                 limit};
+      reg_write(RegData0, staged[0]);
+      reg_write(RegData0 + 12'h4, staged[1]);
+      reg_write(RegTableIndex, 32'(instrument));
+      commit(commit_accept);
+      write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, response, write_accept);
+      if (response != RespOkay) ptg_log::error("instrument write after the COMMIT answered SLVERR");
+      write(RegParityInject, {23'b0, 1'b1, 3'b0, 5'(TableInstrumentConfig)}, response, arm_accept,
+            4'hf, commit_accept + arm_offset);
+      if (response != RespOkay) ptg_log::error("PARITY_INJECT write answered SLVERR");
+      if (arm_accept <= write_accept || arm_accept > commit_accept + ShadowHoldCycles)
+        ptg_log::error($sformatf("PARITY_INJECT armed in cycle %0d, the write waits from %0d to %0d",
+                                 arm_accept, write_accept, commit_accept + ShadowHoldCycles));
+      if (arm_offset < ShadowHoldCycles) require_held("after PARITY_INJECT was armed");
+
+      wait_busy_clear(commit_accept, HoldPollLimit, busy_clear);
+      if (busy_clear < 0 || busy_clear > commit_accept + ShadowHoldCycles + TableAccessLimit + 4)
+        ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the hold ends in cycle %0d",
+                                 busy_clear, commit_accept + ShadowHoldCycles));
+      reg_read(RegParityInject, inject);
+      if (inject[4:0] != 5'(TableInstrumentConfig))
+        ptg_log::error($sformatf("PARITY_INJECT reads 0x%08h, table %0d was written", inject,
+                                 TableInstrumentConfig));
+      taken = !inject[8];
+      if (taken) model.take_inject_late();
+      $display("COMMIT %0d, write %0d, armed %0d, TABLE_BUSY read clear in %0d, ARM reads %0d",
+               commit_accept, write_accept, arm_accept, busy_clear, inject[8]);
+
+      // the entry lands with inverted parity or not, and the next write takes any injection left
+      check_banked(TableInstrumentConfig, instrument, 1'b0, staged, "entry written in the hold");
+      reg_read(RegStatus, status);
+      if (status[StatusTableParity] != taken)
+        ptg_log::error($sformatf("the held write %s the injection, and TABLE_PARITY reads %0d",
+                                 taken ? "took" : "left", status[StatusTableParity]));
+      if (!taken) begin
+        table_write(TableInstrumentConfig, instrument, staged);
+        reg_read(RegParityInject, inject);
+        if (inject[8]) ptg_log::error("ARM still set after the write that follows the held one");
+        check_banked(TableInstrumentConfig, instrument, 1'b0, staged, "entry written after the hold");
+        reg_read(RegStatus, status);
+        if (!status[StatusTableParity])
+          ptg_log::error("the write after the hold stores good parity with ARM set");
+      end
+      table_write(TableInstrumentConfig, instrument, staged);
+      check_banked(TableInstrumentConfig, instrument, 1'b0, staged, "entry rewritten");
+      reg_read(RegStatus, status);
+      if (status[StatusTableParity])
+        ptg_log::error("the entry keeps inverted parity after a write without an injection");
+    endtask
+
+    // injections armed just after a held write and in the last cycle of its hold
+    task test_held_write_inject();
+      int instruments[2];
+      int offsets[2];
+      bit taken[2];
+      configure_unstalled();
+      foreach (instruments[i]) instruments[i] = instrument_pool[5 + i];
+      offsets = '{0, ShadowHoldCycles};
+      foreach (offsets[i]) begin
+        inject_during_hold(instruments[i], offsets[i], 32'(rng.range(100, 900)), taken[i]);
+        $display("injection armed in w + %0d taken by the %s write", offsets[i],
+                 taken[i] ? "held" : "next");
+      end
+      check_counters();
+    endtask
+
     // COMMIT in cycle w and a banked write of a new entry in w + write_offset. A held write gets
     // its staging window and TABLE_INDEX rewritten, and a second COMMIT in w + commit_offset when
     // that is not zero.
@@ -1769,6 +1849,7 @@ package ptg_throttle_test_pkg;
         "held_write_hold_edge": test_held_write_hold_edge();
         "shadow_hold_status": test_shadow_hold_status();
         "held_write_commit_race": test_held_write_commit_race();
+        "held_write_inject": test_held_write_inject();
         default: super.run_state(name, found);
       endcase
     endtask
