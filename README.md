@@ -213,8 +213,8 @@ Review at the egress.
 `.ci/run` on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1 bash .ci/run`),
 took 82.1 minutes (4,927 s wall) and passed: 9 of 9 proofs, 51 of 51 must-kill mutants killed,
 144 tests passed and 0 failed, and the coverage report passed. It has not been repeated since
-the list gained `gate_held_write_staging` and `gate_held_write_staging_two_commits` and the
-mutant table four must-kill rows (55 now). The other six cores of the machine ran a full-size
+the list gained the `gate_held_write_` tests and `gate_shadow_hold_status` and the mutant table
+four must-kill rows (55 now). The other six cores of the machine ran a full-size
 synthesis, two layouts and a second CI run at the same time, and in its first hour other test
 builds shared its two cores. The best figure so far is
 69.4 minutes (4,165 s wall, 8,273 CPU seconds), measured the same way on a quieter machine with
@@ -506,15 +506,26 @@ group helps, because a group only adds the cells of its neighbours.
   the pace of the five-beat audit records. The specification says only
   that overdue cancels leave back to back, so `gate_cancel_long_stall` checks that no cancel
   leaves early and none later than that pace, not the exact cycle of each.
-- No test arms `PARITY_INJECT` while a banked write waits for the shadow hold. The specification
-  does not say whether such a write takes an injection armed after its command was accepted, and
-  the model applies an injection to it only when it was armed before the command.
-- No top-level test writes `COMMIT` while a banked write is busy after its hold has ended. The
-  specification lets that `COMMIT` flip the bank before or after the write lands, and the model
-  takes one of the two. It lands the write after such a `COMMIT` written within 28 cycles of the
-  previous one, or while a report may still hold the bank, and before it otherwise.
+- The specification does not say whether a banked write waiting for the shadow hold takes a
+  `PARITY_INJECT` armed after its command was accepted, or only the next write to the table does.
+  `gate_held_write_inject` arms one in each of two holds, accepts either outcome, and checks that
+  exactly one write stores inverted parity. It reads which one from `ARM` once `TABLE_BUSY` has
+  cleared and then gives that outcome to the model, which otherwise applies an injection to a held
+  write only when it was armed before the command. In the runs so far the held write took the
+  injection both times, so the branch in which the next write takes it has not run. No test arms
+  an injection while a write is held by a report.
+- A `COMMIT` written while a banked write is busy after its hold has ended may flip the bank before
+  or after the write lands, as the specification allows. `gate_held_write_commit_race` writes such
+  a `COMMIT` 25, 26, 29 and 40 cycles after the one that held the write, checks that the entry is
+  in exactly one bank, and reads both banks to learn which before the model takes that outcome.
+  The specification does not say whether a write that lands after the flip also waits for the hold
+  of that `COMMIT`, so the test allows `TABLE_BUSY` until 64 cycles after the later hold. In the
+  runs so far every write landed before the flip, so the other outcome has not run. In every
+  other test the model takes one outcome itself, and those tests write `COMMIT` only with
+  `TABLE_BUSY` clear or while the write is still held.
 - The model's check of every `STATUS` read leaves `SHADOW_HOLD` out until 29 cycles after the last
-  `COMMIT`. The order-side hold is checked only by tests that read the bit themselves, and only
-  `gate_held_write_hold_edge` reads it in its last cycle (w + 24) and the first after it.
+  `COMMIT`. `gate_shadow_hold_status` reads the bit in every cycle from the `COMMIT` to 29 cycles
+  after it, and around a second `COMMIT`, and `gate_held_write_hold_edge` in the last cycle of the
+  hold (w + 24) and the first after it. These reads are made with no order or report in flight.
 - No directed kill unit test releases the overflow set during an account search. Only the random
   request streams of `kill_1` and `kill_2` reach overflow releases.
