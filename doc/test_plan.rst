@@ -291,8 +291,10 @@ Rules with tests from the verification of mass cancel and of the state core
 
 The verification of mass cancel and of the state core adds the tests below, some of them new and
 some extending tests of the list. All of them but ``gate_held_write_staging``,
-``gate_held_write_staging_two_commits`` and ``gate_cancel_latency_recovery`` were counted in the
-measured run above. Those three were added after it.
+``gate_held_write_staging_two_commits``, ``gate_held_write_order_hold``,
+``gate_held_write_hold_edge``, ``gate_held_write_commit_race``, ``gate_held_write_inject``,
+``gate_shadow_hold_status`` and ``gate_cancel_latency_recovery`` were counted in the measured run
+above. Those eight were added after it.
 
 .. list-table:: Rules and tests of the mass-cancel and state-core verification
    :header-rows: 1
@@ -340,9 +342,21 @@ measured run above. Those three were added after it.
    * - A further COMMIT during that hold flips the bank at its own w + 4 and the held banked write lands in the shadow bank after the second flip
      - Control, Shadow hold; review case T8
      - ``gate_report_hold_two_commits``
-   * - A banked write held by a report keeps the entry and index it took when its TABLE_CONTROL write was accepted while DATA and TABLE_INDEX are rewritten, every other table command answers SLVERR and changes neither a table nor DATA, and the entry lands in the shadow bank of the end of the hold, also after a second COMMIT during the hold, where its readback and the verdicts of orders on it after the next COMMIT show it
+   * - A banked write held by a report keeps the entry and index it took when its TABLE_CONTROL write was accepted while DATA and TABLE_INDEX are rewritten, every other table command answers SLVERR and changes neither a table nor DATA, and the entry lands in the shadow bank of the end of the hold, also after a second COMMIT during the hold, where its readback and the verdicts of orders on it after the next COMMIT show it. The same holds for a write held by the order-side hold alone, with the DATA writes and a second COMMIT inside its 24 cycles
      - Control, Shadow hold; Table access
-     - ``gate_held_write_staging``, ``gate_held_write_staging_two_commits``
+     - ``gate_held_write_staging``, ``gate_held_write_staging_two_commits``, ``gate_held_write_order_hold``
+   * - After a COMMIT in cycle w with no report in progress, STATUS reads SHADOW_HOLD set in w + 24 and clear in w + 25. A banked write accepted in w + 24 is held and keeps the entry and index of its TABLE_CONTROL write while DATA and TABLE_INDEX are rewritten, and one accepted in w + 25 completes as an ordinary write. Both land in the shadow bank of that COMMIT with TABLE_BUSY clear within 64 cycles of the end of the hold or of the write. A write held when a second COMMIT is written in w + 24 lands in the shadow bank after the second flip. Readbacks of both banks and the verdicts of orders after the next COMMITs show each entry in its bank
+     - Control, Shadow hold; Table access
+     - ``gate_held_write_hold_edge``
+   * - A COMMIT written after the order-side hold of a held banked write, in w + 25, w + 26, w + 29 or w + 40 while the write may still be busy, leaves the entry in exactly one bank, the shadow bank before its flip or the one after it, and the other bank keeps its entry. TABLE_BUSY clears within 64 cycles of the end of the later hold, and the verdicts of orders show the entry once its bank is active. The specification leaves open which bank takes the entry, so the test reads both banks and the model then takes the outcome read
+     - Control, Shadow hold; Table access
+     - ``gate_held_write_commit_race``
+   * - PARITY_INJECT armed for the table of a banked write while the write waits for the order-side hold, just after its TABLE_CONTROL write or in w + 24, is taken by exactly one write. When ARM reads clear once TABLE_BUSY has cleared, the held entry reads back with TABLE_PARITY set, and otherwise the next write to the table stores inverted parity and clears ARM. The entry reads back intact in either case, and a later write without an injection stores good parity. The specification leaves open which of the two writes takes the injection, so the test reads ARM and the model then takes the outcome read
+     - Host interface; Control, Shadow hold; Table access
+     - ``gate_held_write_inject``
+   * - With no report in progress, STATUS reads SHADOW_HOLD clear in the cycle w of a COMMIT that meets no hold, set in every cycle from w + 1 to w + 24 and clear from w + 25 to w + 29. With a second COMMIT in w2 = w + 2, w + 12, w + 24 or w + 25, a read in cycle r = w2 - 1, w2, w2 + 1, w2 + 23, w2 + 24 or w2 + 25 shows SHADOW_HOLD set exactly when w + 1 <= r <= w + 24 or w2 + 1 <= r <= w2 + 24, so a read in the cycle of the second COMMIT shows the hold of the first alone
+     - Control, Shadow hold
+     - ``gate_shadow_hold_status``
    * - The live count of a pair is kept modulo 2^16 and reads as zero with all 65,536 orders of a full book on one pair, goes back to 65,535 when one ends, and the entry is not freed at the wrap
      - Exposure and position
      - ``gate_live_count_wrap``

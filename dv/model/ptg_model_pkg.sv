@@ -480,14 +480,20 @@ package ptg_model_pkg;
     ptg_verdict racy_open[$];
     bit last_command_banked_write;
 
-    // a banked write that met the report-side hold lands in the bank that is the shadow bank when
-    // the hold ends, which a further COMMIT during the hold changes
+    // a banked write that met the hold lands in the bank that is the shadow bank when the hold
+    // ends, which a further COMMIT during the hold changes
     bit held_write_valid;
     int held_write_table;
     int held_write_index;
     image_t held_write_image;
     bit held_write_bad;
     longint held_write_landed;
+
+    // A COMMIT written after the hold while a held write is still busy may flip the bank before
+    // or after the write lands. With held_write_either set the write then waits for the test to
+    // read which bank the gate chose, and the cycle of that COMMIT is kept in held_write_race.
+    bit held_write_either;
+    longint held_write_race;
 
     // host-visible registers
     bit [31:0] staging[STAGING_WORDS];
@@ -556,6 +562,7 @@ package ptg_model_pkg;
       last_command_banked_write = 1'b0;
       held_write_valid = 1'b0;
       held_write_landed = LongintMin;
+      held_write_race = LongintMin;
       foreach (staging[i]) staging[i] = '0;
       table_index = '0;
       irq_status = '0;
@@ -654,9 +661,7 @@ package ptg_model_pkg;
           if (data[0] && !host_writable(table_id)) return RespSlverr;
           if (init_state == 0) return RespSlverr;
           if (init_state == 1) return -1;
-          if (held_write_valid)
-            return report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) == 1 ?
-                RespSlverr : -1;
+          if (held_write_valid) return write_held(cycle) ? RespSlverr : -1;
           if (held_write_landed != LongintMin && cycle - held_write_landed <= TableAccessLimit &&
               idle_seen < held_write_landed)
             return -1;
@@ -729,6 +734,10 @@ package ptg_model_pkg;
       int expected;
       string error = "";
       address[1:0] = 2'b00;
+      if (held_write_either && held_write_valid && held_write_race == LongintMin &&
+          address == RegCommit && data[0] && strobe == 4'hf && response == RespOkay &&
+          !write_held(cycle))
+        held_write_race = cycle;
       land_held_write(cycle);
       expected = expected_write_response(cycle, address, data, strobe);
       if (expected >= 0 && response != 2'(expected))
@@ -767,13 +776,46 @@ package ptg_model_pkg;
       return error;
     endfunction
 
-    function void land_held_write(longint cycle);
-      if (!held_write_valid || cycle - last_commit <= ShadowHoldCycles + BankSwitchDelay) return;
-      if (report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) != 0) return;
+    // a banked write in this cycle waits, for the order-side hold of the last commit before it or
+    // for a report that sampled an older bank. A COMMIT in the same cycle does not count, so a
+    // second COMMIT of a hold leaves its own cycle held by the first.
+    function bit write_held(longint cycle);
+      for (int i = tables.commits.size() - 1; i >= 0; i--) begin
+        if (tables.commits[i] >= cycle) continue;
+        if (cycle - tables.commits[i] <= ShadowHoldCycles) return 1'b1;
+        break;
+      end
+      return report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) == 1;
+    endfunction
+
+    // a write lands once its hold has surely ended, or earlier when TABLE_BUSY reads clear after
+    // the hold, because a COMMIT that software writes next must find it in its bank already
+    function void land_held_write(longint cycle, bit idle = 1'b0);
+      if (!held_write_valid || held_write_race != LongintMin) return;
+      if (idle ? write_held(cycle) : (cycle - last_commit <= ShadowHoldCycles + BankSwitchDelay ||
+          report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) != 0))
+        return;
       tables.record(held_write_table, tables.host_bank(cycle, 1'b0), held_write_index, cycle,
                     held_write_image, held_write_bad);
       held_write_valid = 1'b0;
       held_write_landed = cycle;
+    endfunction
+
+    // an injection armed while the last held write waited, taken by that write when it landed
+    function void take_inject_late();
+      tables.record(held_write_table, tables.host_bank(held_write_landed, 1'b0), held_write_index,
+                    held_write_landed, held_write_image, 1'b1);
+      inject_armed = 1'b0;
+    endfunction
+
+    // the write of a race landed in the shadow bank before the flip of that COMMIT, or after it
+    function void settle_held_write(bit early);
+      longint at = early ? held_write_race - 1 : held_write_race + BankSwitchDelay;
+      tables.record(held_write_table, tables.host_bank(at, 1'b0), held_write_index, at,
+                    held_write_image, held_write_bad);
+      held_write_valid = 1'b0;
+      held_write_landed = at;
+      held_write_race = LongintMin;
     endfunction
 
     function void table_command(longint cycle, bit [31:0] data);
@@ -792,8 +834,7 @@ package ptg_model_pkg;
         w.image = staged_image();
         w.bad = take_inject(table_id);
         host_state_writes.push_back(w);
-      end else if (last_command_banked_write && last_commit < cycle &&
-                   report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) == 1) begin
+      end else if (last_command_banked_write && write_held(cycle)) begin
         held_write_valid = 1'b1;
         held_write_table = table_id;
         held_write_index = index;
@@ -822,6 +863,8 @@ package ptg_model_pkg;
         last_table_read = cycle;
         last_read_bad = v.bad;
         foreach (staging[i]) staging[i] = image[32*i+:32];
+        staging_uncertain = held_write_race != LongintMin && table_id == held_write_table &&
+            index == held_write_index;
         if (v.bad) parity_event(table_id, index);
       end
     endfunction
@@ -839,6 +882,13 @@ package ptg_model_pkg;
             cycle - last_table_command > TableAccessLimit + ShadowHoldCycles;
         if (!data[StatusTableBusy] && response == RespOkay && cycle > idle_seen)
           idle_seen = cycle;
+        if (held_write_valid && held_write_race == LongintMin && !data[StatusTableBusy] &&
+            response == RespOkay && cycle > last_table_command) begin
+          if (write_held(cycle))
+            return $sformatf("STATUS read in cycle %0d shows TABLE_BUSY clear while a banked write waits for the hold",
+                             cycle);
+          land_held_write(cycle, 1'b1);
+        end
         if (data[StatusInitDone] && init_state < 2) init_state = 2;
         care = '0;
         expected = '0;

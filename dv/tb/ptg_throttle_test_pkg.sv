@@ -46,7 +46,8 @@ package ptg_throttle_test_pkg;
         "throttle_random", "throttle_buckets", "ratio_window", "ratio_saturation",
         "shadow_hold_report", "throttle_off", "ratio_commit_order", "throttle_reset",
         "throttle_tables", "report_hold_commit", "report_hold_two_commits", "held_write_staging",
-        "held_write_staging_two_commits":
+        "held_write_staging_two_commits", "held_write_order_hold", "held_write_hold_edge",
+        "shadow_hold_status", "held_write_commit_race", "held_write_inject":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -1274,9 +1275,36 @@ package ptg_throttle_test_pkg;
       settle();
     endtask
 
-    // a banked write held by a gapped report keeps the entry staged when its command was
-    // accepted, while the staging window and TABLE_INDEX are rewritten and every other table
-    // command is refused; with a second COMMIT during the hold it lands in the other bank
+    task configure_unstalled();
+      configure(1'b1, 1'b0);
+      egress.ready_percent = 100;
+      notices.ready_percent = 100;
+      audits.ready_percent = 100;
+    endtask
+
+    // the first STATUS read with TABLE_BUSY clear, or -1, once the hold and the access have ended
+    task wait_busy_clear(input longint since, input int limit, output longint busy_clear);
+      bit [31:0] status;
+      busy_clear = -1;
+      do begin
+        longint read_cycle = vif.cycle;
+        reg_read(RegStatus, status);
+        if (!status[StatusTableBusy] && busy_clear < 0) busy_clear = read_cycle;
+      end while ((status[StatusShadowHold] || status[StatusTableBusy]) &&
+                 vif.cycle - since < limit);
+    endtask
+
+    task commit_during_hold(output longint accept);
+      bit [1:0] response;
+      write(RegCommit, 32'h1, response, accept);
+      if (response != RespOkay) ptg_log::error("second COMMIT during the hold answered SLVERR");
+      require_held("after the second COMMIT");
+    endtask
+
+    // a banked write held by a gapped report, or with no gap by the order-side hold alone, keeps
+    // the entry staged when its command was accepted, while the staging window and TABLE_INDEX
+    // are rewritten and every other table command is refused; with a second COMMIT during the
+    // hold it lands in the other bank
     task test_held_write_staging(input int gap, input bit second_commit);
       int session = 0;
       int order_session = 3;
@@ -1293,16 +1321,14 @@ package ptg_throttle_test_pkg;
       bit [63:0] key;
       ptg_stimulus report;
       longint commit_accept;
+      longint last_commit;
       longint write_accept;
-      longint ready;
-      longint busy_clear = -1;
-      bit [31:0] status;
+      longint start = 0;
+      longint hold_end;
+      longint busy_clear;
       bit [1:0] response;
       words_t entry;
-      configure(1'b1, 1'b0);
-      egress.ready_percent = 100;
-      notices.ready_percent = 100;
-      audits.ready_percent = 100;
+      configure_unstalled();
       fill_account = account_pool[2];
       account = account_pool[4];
       instrument = instrument_pool[5];
@@ -1318,69 +1344,71 @@ package ptg_throttle_test_pkg;
       rewritten = '{instrument_word0(1'b0, 1'b1, rng.range(1, 9999)), limit * 8};
 
       key = new_clordid(session);
-      send(expecting(order_on(session, fill_account, instrument_pool[2], ORDER_NEW, key, 1000),
-                     REASON_NONE, "order for the gapped fill"));
-      settle();
+      if (gap > 0) begin
+        send(expecting(order_on(session, fill_account, instrument_pool[2], ORDER_NEW, key, 1000),
+                       REASON_NONE, "order for the gapped fill"));
+        settle();
+      end
 
-      // stage the entry, then COMMIT inside the fill and write at once
+      // stage the entry, then COMMIT, inside the fill when there is one, and write at once
       reg_write(RegData0, staged[0]);
       reg_write(RegData0 + 12'h4, staged[1]);
       reg_write(RegTableIndex, 32'(instrument));
-      report = fill_of(session, key, 5, gap);
-      plan_report(report, vif.cycle + 30, "gapped fill straddling a commit");
-      write(RegCommit, 32'h1, response, commit_accept, 4'hf, report.start_cycle + 4);
+      if (gap > 0) begin
+        report = fill_of(session, key, 5, gap);
+        plan_report(report, vif.cycle + 30, "gapped fill straddling a commit");
+        start = report.start_cycle + 4;
+      end
+      write(RegCommit, 32'h1, response, commit_accept, 4'hf, start);
       if (response != RespOkay) ptg_log::error("COMMIT answered SLVERR");
+      last_commit = commit_accept;
       write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, response, write_accept);
       if (response != RespOkay) ptg_log::error("instrument write in the hold answered SLVERR");
-      require_held("after its command");
 
-      // rewrite the staging window and the index while the write waits
+      // rewrite the staging window and the index while the write waits. Without a report the
+      // second COMMIT goes between the DATA writes, to meet the 24 cycles of the order-side hold.
       reg_write(RegData0, rewritten[0]);
       reg_write(RegData0 + 12'h4, rewritten[1]);
+      if (second_commit && gap == 0) commit_during_hold(last_commit);
       reg_write(RegData0 + 12'h8, 32'(rng.next()));
-      require_held("after the staging window was rewritten");
+      reg_write(RegTableIndex, 32'(other));
+      require_held("after the staging window and the index were rewritten");
 
       // every other table command is refused and leaves the window alone
-      for (int active = 0; active < 2; active++)
-        reg_write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 6'b0, 1'(active), 1'b0},
-                  RespSlverr);
-      reg_write(RegTableIndex, 32'(account));
-      reg_write(RegTableControl, {19'b0, 5'(TableAccountExposure), 8'h01}, RespSlverr);
-      reg_write(RegTableControl, {19'b0, 5'(TableAccountExposure), 8'h00}, RespSlverr);
-      reg_write(RegTableControl, {19'b0, 5'(TableOrderStore), 8'h00}, RespSlverr);
-      reg_write(RegTableIndex, 32'(other));
-      reg_write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, RespSlverr);
-      reg_write(RegTableControl, {19'b0, 5'(TableReferencePrice), 8'h01}, RespSlverr);
-      for (int w = 0; w < 2; w++) begin
-        reg_read(RegData0 + 12'(4 * w), data);
-        if (data != rewritten[w])
-          ptg_log::error($sformatf("DATA%0d reads %08h during the hold, %08h was written", w, data,
-                                   rewritten[w]));
-      end
-      require_held("after the refused table commands");
-
-      if (second_commit) begin
-        longint second_accept;
-        write(RegCommit, 32'h1, response, second_accept);
-        if (response != RespOkay) ptg_log::error("second COMMIT during the hold answered SLVERR");
-        require_held("after the second COMMIT");
+      if (gap > 0) begin
+        reg_write(RegTableIndex, 32'(instrument));
+        for (int active = 0; active < 2; active++)
+          reg_write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 6'b0, 1'(active), 1'b0},
+                    RespSlverr);
+        reg_write(RegTableIndex, 32'(account));
+        reg_write(RegTableControl, {19'b0, 5'(TableAccountExposure), 8'h01}, RespSlverr);
+        reg_write(RegTableControl, {19'b0, 5'(TableAccountExposure), 8'h00}, RespSlverr);
+        reg_write(RegTableControl, {19'b0, 5'(TableOrderStore), 8'h00}, RespSlverr);
+        reg_write(RegTableIndex, 32'(other));
+        reg_write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, RespSlverr);
+        reg_write(RegTableControl, {19'b0, 5'(TableReferencePrice), 8'h01}, RespSlverr);
+        for (int w = 0; w < 2; w++) begin
+          reg_read(RegData0 + 12'(4 * w), data);
+          if (data != rewritten[w])
+            ptg_log::error($sformatf("DATA%0d reads %08h during the hold, %08h was written", w,
+                                     data, rewritten[w]));
+        end
+        require_held("after the refused table commands");
+        if (second_commit) commit_during_hold(last_commit);
       end
 
-      // the fill ends the hold, and TABLE_BUSY clears within the access limit
-      do begin
-        longint read_cycle = vif.cycle;
-        reg_read(RegStatus, status);
-        if (!status[StatusTableBusy] && busy_clear < 0) busy_clear = read_cycle;
-      end while ((status[StatusShadowHold] || status[StatusTableBusy]) &&
-                 vif.cycle - commit_accept < gap + HoldPollLimit);
+      // the hold ends, and TABLE_BUSY clears within the access limit
+      wait_busy_clear(commit_accept, gap + HoldPollLimit, busy_clear);
       settle();
       check_plan();
-      ready = model.report_hold.reports.size() > 0 ? model.report_hold.reports[$].ready : -1;
-      $display("fill first beat %0d, gap %0d, commit %0d, write %0d, hold end %0d, TABLE_BUSY read clear in %0d",
-               report.c0, gap, commit_accept, write_accept, ready, busy_clear);
-      if (ready < 0 || busy_clear < 0 || busy_clear > ready + TableAccessLimit + 4)
+      hold_end = last_commit + ShadowHoldCycles;
+      if (gap > 0)
+        hold_end = model.report_hold.reports.size() > 0 ? model.report_hold.reports[$].ready : -1;
+      $display("gap %0d, commit %0d, write %0d, last commit %0d, hold end %0d, TABLE_BUSY read clear in %0d",
+               gap, commit_accept, write_accept, last_commit, hold_end, busy_clear);
+      if (hold_end < 0 || busy_clear < 0 || busy_clear > hold_end + TableAccessLimit + 4)
         ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the hold ends in cycle %0d",
-                                 busy_clear, ready));
+                                 busy_clear, hold_end));
 
       // the staged entry waits in the shadow bank, the active bank keeps the old one
       check_banked(TableInstrumentConfig, instrument, 1'b0, staged, "held entry in the shadow bank");
@@ -1399,7 +1427,405 @@ package ptg_throttle_test_pkg;
       settle();
       table_read(TableReferencePrice, other, 1'b0, entry);
       check_entry(TableAccountExposure, account, ExposureWords, entry);
-      check_order_state(session, key, fill_account, instrument_pool[2]);
+      if (gap > 0) check_order_state(session, key, fill_account, instrument_pool[2]);
+      check_counters();
+    endtask
+
+    function bit [63:0] instrument_in_bank(int instrument, int bank);
+      return model.tables.find(TableInstrumentConfig, bank, instrument, LongintMax).image[63:0];
+    endfunction
+
+    task check_both_banks(input int instrument, input bit [63:0] entry[2], input string what);
+      int active = model.tables.host_bank(vif.cycle, 1'b1);
+      for (int bank = 0; bank < 2; bank++)
+        check_banked(TableInstrumentConfig, instrument, 1'(bank == active),
+                     '{entry[bank][31:0], entry[bank][63:32]}, $sformatf("%s, bank %0d", what, bank));
+    endtask
+
+    // SHADOW_HOLD read in w + offset after a COMMIT in w
+    task status_at_hold_edge(input int offset);
+      ptg_host_request request = new();
+      longint commit_accept;
+      bit expected;
+      commit(commit_accept);
+      request.address = RegStatus;
+      request.start_cycle = commit_accept + offset;
+      host.reads.push_back(request);
+      while (!request.done) @(posedge vif.clk);
+      @(posedge vif.clk);
+      expected = model.write_held(request.accept);
+      $display("COMMIT %0d, STATUS read %0d reads 0x%08h", commit_accept, request.accept,
+               request.data);
+      if (request.accept != commit_accept + offset)
+        ptg_log::error($sformatf("STATUS read accepted in cycle %0d, w + %0d is %0d", request.accept,
+                                 offset, commit_accept + offset));
+      if (expected != (request.accept - commit_accept <= ShadowHoldCycles))
+        ptg_log::error($sformatf("the model gives SHADOW_HOLD %0d in w + %0d", expected,
+                                 request.accept - commit_accept));
+      if (request.data[StatusShadowHold] != expected)
+        ptg_log::error($sformatf("STATUS read in w + %0d shows SHADOW_HOLD %0d, the model gives %0d",
+                                 request.accept - commit_accept, request.data[StatusShadowHold],
+                                 expected));
+    endtask
+
+    // a COMMIT in cycle w, a second one in w + second when that is not zero, and a STATUS read
+    // in w + offset, each placed in its own cycle
+    task status_after_commits(input int second, input int offset);
+      ptg_host_request commits[$];
+      ptg_host_request request = new();
+      int planned[$];
+      longint start;
+      bit expected;
+      bit rule = 1'b0;
+      wait_idle_status(vif.cycle, TableAccessLimit + ShadowHoldCycles);
+      start = vif.cycle + 4;
+      planned.push_back(0);
+      if (second > 0) planned.push_back(second);
+      foreach (planned[i]) begin
+        ptg_host_request write_request = new();
+        write_request.write = 1'b1;
+        write_request.address = RegCommit;
+        write_request.data = 32'h1;
+        write_request.strobe = 4'hf;
+        write_request.start_cycle = start + planned[i];
+        host.writes.push_back(write_request);
+        commits.push_back(write_request);
+      end
+      request.address = RegStatus;
+      request.start_cycle = start + offset;
+      host.reads.push_back(request);
+      while (!request.done || !commits[$].done) @(posedge vif.clk);
+      repeat (2) @(posedge vif.clk);
+
+      foreach (commits[i]) begin
+        if (commits[i].response != RespOkay)
+          ptg_log::error($sformatf("COMMIT in w + %0d answered %0d", planned[i], commits[i].response));
+        if (commits[i].accept != start + planned[i])
+          ptg_log::error($sformatf("COMMIT accepted in cycle %0d, planned for %0d", commits[i].accept,
+                                   start + planned[i]));
+        if (request.accept > commits[i].accept &&
+            request.accept - commits[i].accept <= ShadowHoldCycles)
+          rule = 1'b1;
+      end
+      if (request.accept != start + offset)
+        ptg_log::error($sformatf("STATUS read accepted in cycle %0d, w + %0d is %0d", request.accept,
+                                 offset, start + offset));
+      expected = model.write_held(request.accept);
+      $display("COMMIT %0d, second COMMIT %0s, STATUS read %0d reads 0x%08h", commits[0].accept,
+               second > 0 ? $sformatf("%0d", commits[$].accept) : "none", request.accept,
+               request.data);
+      if (expected != rule)
+        ptg_log::error($sformatf("the model gives SHADOW_HOLD %0d in w + %0d with a second COMMIT in w + %0d",
+                                 expected, offset, second));
+      if (request.data[StatusShadowHold] != expected)
+        ptg_log::error($sformatf("STATUS read in w + %0d shows SHADOW_HOLD %0d, the model gives %0d (second COMMIT in w + %0d)",
+                                 offset, request.data[StatusShadowHold], expected, second));
+    endtask
+
+    // SHADOW_HOLD read in every cycle of the order-side hold of one COMMIT and around its end, and
+    // around a second COMMIT written early in the hold, in its last cycle and just after it
+    task test_shadow_hold_status();
+      int seconds[4] = '{2, 12, ShadowHoldCycles, ShadowHoldCycles + 1};
+      int around[6] = '{-1, 0, 1, ShadowHoldCycles - 1, ShadowHoldCycles, ShadowHoldCycles + 1};
+      configure_unstalled();
+      for (int offset = 0; offset <= ShadowHoldCycles + BankSwitchDelay + 1; offset++)
+        status_after_commits(0, offset);
+      foreach (seconds[i])
+        foreach (around[j]) status_after_commits(seconds[i], seconds[i] + around[j]);
+      check_counters();
+    endtask
+
+    function bit same_instrument_entry(words_t data, bit [63:0] entry);
+      image_t mask = ptg_tables::mask(TableInstrumentConfig);
+      return ((data[0] ^ entry[31:0]) & mask[31:0]) == 0 &&
+          ((data[1] ^ entry[63:32]) & mask[63:32]) == 0;
+    endfunction
+
+    // COMMIT in cycle w, a banked write held by its order-side hold, and a second COMMIT in
+    // w + commit_offset after the hold, while the write may still be busy. The write lands in the
+    // shadow bank before the flip of the second COMMIT or in the one after it, and the test reads
+    // both banks to learn which before the model takes that outcome.
+    task commit_after_hold(input int instrument, input int commit_offset, input bit [31:0] limit,
+                           output bit early);
+      bit [63:0] entry[2];
+      bit [63:0] staged;
+      bit holds[2];
+      bit keeps[2];
+      words_t data;
+      longint commit_accept;
+      longint write_accept;
+      longint second_accept;
+      longint busy_clear;
+      int first_bank;
+      int active;
+      bit [1:0] response;
+      for (int bank = 0; bank < 2; bank++) entry[bank] = instrument_in_bank(instrument, bank);
+      staged = {limit, entry[model.tables.host_bank(vif.cycle, 1'b1)][31:0]};
+      if (staged == entry[0] || staged == entry[1])
+        ptg_log::error($sformatf("limit %0d of instrument %0d is already in a bank", limit,
+                                 instrument));
+
+      reg_write(RegData0, staged[31:0]);
+      reg_write(RegData0 + 12'h4, staged[63:32]);
+      reg_write(RegTableIndex, 32'(instrument));
+      commit(commit_accept);
+      write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, response, write_accept);
+      if (response != RespOkay) ptg_log::error("instrument write after the COMMIT answered SLVERR");
+      repeat (2) @(posedge vif.clk);
+      if (!model.held_write_valid)
+        ptg_log::error($sformatf("the model does not hold the write in w + %0d",
+                                 write_accept - commit_accept));
+      write(RegCommit, 32'h1, response, second_accept, 4'hf, commit_accept + commit_offset);
+      if (response != RespOkay) ptg_log::error("second COMMIT answered SLVERR");
+      if (second_accept != commit_accept + commit_offset)
+        ptg_log::error($sformatf("second COMMIT accepted in cycle %0d, w + %0d is %0d",
+                                 second_accept, commit_offset, commit_accept + commit_offset));
+      repeat (2) @(posedge vif.clk);
+      if (model.held_write_race != second_accept)
+        ptg_log::error($sformatf("the model does not race the write against the COMMIT in w + %0d",
+                                 second_accept - commit_accept));
+      first_bank = model.tables.host_bank(second_accept, 1'b0);
+
+      // Whether a write that lands after the flip also waits for the hold of the second COMMIT is
+      // left open, so TABLE_BUSY is given until 64 cycles after the later hold.
+      wait_busy_clear(commit_accept, HoldPollLimit, busy_clear);
+      $display("COMMIT %0d, write %0d, second COMMIT %0d, TABLE_BUSY read clear in %0d",
+               commit_accept, write_accept, second_accept, busy_clear);
+      if (busy_clear < 0 || busy_clear > second_accept + ShadowHoldCycles + TableAccessLimit + 4)
+        ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the later hold ends in cycle %0d",
+                                 busy_clear, second_accept + ShadowHoldCycles));
+
+      // the entry is in exactly one bank, and the other keeps its old one
+      active = model.tables.host_bank(vif.cycle, 1'b1);
+      for (int bank = 0; bank < 2; bank++) begin
+        table_read(TableInstrumentConfig, instrument, 1'(bank == active), data);
+        holds[bank] = same_instrument_entry(data, staged);
+        keeps[bank] = same_instrument_entry(data, entry[bank]);
+        $display("bank %0d reads %08h %08h", bank, data[0], data[1]);
+      end
+      early = holds[first_bank] && keeps[1 - first_bank];
+      if (!early && !(holds[1 - first_bank] && keeps[first_bank]))
+        ptg_log::error($sformatf("COMMIT in w + %0d: the entry reads in bank 0 %0d and bank 1 %0d, the old entry in bank 0 %0d and bank 1 %0d",
+                                 commit_offset, holds[0], holds[1], keeps[0], keeps[1]));
+      model.settle_held_write(early);
+      $display("COMMIT in w + %0d: the write landed %s the flip", commit_offset,
+               early ? "before" : "after");
+      entry[early ? first_bank : 1 - first_bank] = staged;
+      check_both_banks(instrument, entry, $sformatf("COMMIT in w + %0d", commit_offset));
+    endtask
+
+    // second COMMITs in the first cycles after the order-side hold and later while the write may
+    // still be busy, with the verdicts of each entry once its bank is active
+    task test_held_write_commit_race();
+      int session = 3;
+      int account;
+      int offsets[4] = '{ShadowHoldCycles + 1, ShadowHoldCycles + 2, ShadowHoldCycles + 5,
+                         ShadowHoldCycles + 16};
+      int instruments[4];
+      bit [31:0] limits[4];
+      bit early[4];
+      int outcomes[2] = '{0, 0};
+      configure_unstalled();
+      model.held_write_either = 1'b1;
+      account = account_pool[4];
+      foreach (instruments[i]) begin
+        instruments[i] = instrument_pool[5 + i];
+        limits[i] = 32'(rng.range(100, 900));
+      end
+
+      foreach (offsets[i]) begin
+        commit_after_hold(instruments[i], offsets[i], limits[i], early[i]);
+        outcomes[early[i]]++;
+        if (early[i])
+          quantity_orders(session, account, instruments[i], limits[i], REASON_MAX_QUANTITY,
+                          "entry landed before the flip");
+      end
+      $display("writes landed before the flip %0d, after it %0d", outcomes[1], outcomes[0]);
+
+      // the entries that landed after their flip are active after one more COMMIT
+      commit_and_settle();
+      foreach (offsets[i])
+        if (!early[i])
+          quantity_orders(session, account, instruments[i], limits[i], REASON_MAX_QUANTITY,
+                          "entry landed after the flip");
+      model.held_write_either = 1'b0;
+      check_counters();
+    endtask
+
+    // PARITY_INJECT armed for the table of a banked write while the write waits for the
+    // order-side hold, in w + arm_offset after the COMMIT in w. Either the held write or the next
+    // write to the table stores inverted parity, and ARM clears after that write.
+    task inject_during_hold(input int instrument, input int arm_offset, input bit [31:0] limit,
+                            output bit taken);
+      bit [31:0] staged[$];
+      bit [31:0] inject;
+      bit [31:0] status;
+      longint commit_accept;
+      longint write_accept;
+      longint arm_accept;
+      longint busy_clear;
+      bit [1:0] response;
+      staged = '{instrument_in_bank(instrument, model.tables.host_bank(vif.cycle, 1'b1))[31:0],
+                 limit};
+      reg_write(RegData0, staged[0]);
+      reg_write(RegData0 + 12'h4, staged[1]);
+      reg_write(RegTableIndex, 32'(instrument));
+      commit(commit_accept);
+      write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, response, write_accept);
+      if (response != RespOkay) ptg_log::error("instrument write after the COMMIT answered SLVERR");
+      write(RegParityInject, {23'b0, 1'b1, 3'b0, 5'(TableInstrumentConfig)}, response, arm_accept,
+            4'hf, commit_accept + arm_offset);
+      if (response != RespOkay) ptg_log::error("PARITY_INJECT write answered SLVERR");
+      if (arm_accept <= write_accept || arm_accept > commit_accept + ShadowHoldCycles)
+        ptg_log::error($sformatf("PARITY_INJECT armed in cycle %0d, the write waits from %0d to %0d",
+                                 arm_accept, write_accept, commit_accept + ShadowHoldCycles));
+      if (arm_offset < ShadowHoldCycles) require_held("after PARITY_INJECT was armed");
+
+      wait_busy_clear(commit_accept, HoldPollLimit, busy_clear);
+      if (busy_clear < 0 || busy_clear > commit_accept + ShadowHoldCycles + TableAccessLimit + 4)
+        ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the hold ends in cycle %0d",
+                                 busy_clear, commit_accept + ShadowHoldCycles));
+      reg_read(RegParityInject, inject);
+      if (inject[4:0] != 5'(TableInstrumentConfig))
+        ptg_log::error($sformatf("PARITY_INJECT reads 0x%08h, table %0d was written", inject,
+                                 TableInstrumentConfig));
+      taken = !inject[8];
+      if (taken) model.take_inject_late();
+      $display("COMMIT %0d, write %0d, armed %0d, TABLE_BUSY read clear in %0d, ARM reads %0d",
+               commit_accept, write_accept, arm_accept, busy_clear, inject[8]);
+
+      // the entry lands with inverted parity or not, and the next write takes any injection left
+      check_banked(TableInstrumentConfig, instrument, 1'b0, staged, "entry written in the hold");
+      reg_read(RegStatus, status);
+      if (status[StatusTableParity] != taken)
+        ptg_log::error($sformatf("the held write %s the injection, and TABLE_PARITY reads %0d",
+                                 taken ? "took" : "left", status[StatusTableParity]));
+      if (!taken) begin
+        table_write(TableInstrumentConfig, instrument, staged);
+        reg_read(RegParityInject, inject);
+        if (inject[8]) ptg_log::error("ARM still set after the write that follows the held one");
+        check_banked(TableInstrumentConfig, instrument, 1'b0, staged, "entry written after the hold");
+        reg_read(RegStatus, status);
+        if (!status[StatusTableParity])
+          ptg_log::error("the write after the hold stores good parity with ARM set");
+      end
+      table_write(TableInstrumentConfig, instrument, staged);
+      check_banked(TableInstrumentConfig, instrument, 1'b0, staged, "entry rewritten");
+      reg_read(RegStatus, status);
+      if (status[StatusTableParity])
+        ptg_log::error("the entry keeps inverted parity after a write without an injection");
+    endtask
+
+    // injections armed just after a held write and in the last cycle of its hold
+    task test_held_write_inject();
+      int instruments[2];
+      int offsets[2];
+      bit taken[2];
+      configure_unstalled();
+      foreach (instruments[i]) instruments[i] = instrument_pool[5 + i];
+      offsets = '{0, ShadowHoldCycles};
+      foreach (offsets[i]) begin
+        inject_during_hold(instruments[i], offsets[i], 32'(rng.range(100, 900)), taken[i]);
+        $display("injection armed in w + %0d taken by the %s write", offsets[i],
+                 taken[i] ? "held" : "next");
+      end
+      check_counters();
+    endtask
+
+    // COMMIT in cycle w and a banked write of a new entry in w + write_offset. A held write gets
+    // its staging window and TABLE_INDEX rewritten, and a second COMMIT in w + commit_offset when
+    // that is not zero.
+    task write_at_hold_edge(input int instrument, input int other, input int write_offset,
+                            input int commit_offset, input bit [31:0] limit);
+      bit [63:0] entry[2];
+      bit [63:0] other_entry[2];
+      bit [31:0] staged[$];
+      longint commit_accept;
+      longint write_accept;
+      longint last_commit;
+      longint hold_end;
+      longint busy_clear;
+      bit held;
+      bit [1:0] response;
+      for (int bank = 0; bank < 2; bank++) begin
+        entry[bank] = instrument_in_bank(instrument, bank);
+        other_entry[bank] = instrument_in_bank(other, bank);
+      end
+      staged = '{entry[model.tables.host_bank(vif.cycle, 1'b1)][31:0], limit};
+
+      reg_write(RegData0, staged[0]);
+      reg_write(RegData0 + 12'h4, staged[1]);
+      reg_write(RegTableIndex, 32'(instrument));
+      commit(commit_accept);
+      last_commit = commit_accept;
+      write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, response, write_accept,
+            4'hf, commit_accept + write_offset);
+      if (response != RespOkay) ptg_log::error("instrument write after the COMMIT answered SLVERR");
+      @(posedge vif.clk);
+      held = model.held_write_valid;
+      if (commit_offset == 0 && write_accept != commit_accept + write_offset)
+        ptg_log::error($sformatf("instrument write accepted in cycle %0d, w + %0d is %0d",
+                                 write_accept, write_offset, commit_accept + write_offset));
+      if (held != (write_accept - commit_accept <= ShadowHoldCycles))
+        ptg_log::error($sformatf("the model %s the write in w + %0d", held ? "holds" : "does not hold",
+                                 write_accept - commit_accept));
+
+      if (held) begin
+        reg_write(RegData0, instrument_word0(1'b0, 1'b1, rng.range(1, 9999)));
+        reg_write(RegData0 + 12'h4, limit * 8);
+        reg_write(RegTableIndex, 32'(other));
+      end
+      if (commit_offset > 0) begin
+        write(RegCommit, 32'h1, response, last_commit, 4'hf, commit_accept + commit_offset);
+        if (last_commit != commit_accept + commit_offset)
+          ptg_log::error($sformatf("second COMMIT accepted in cycle %0d, w + %0d is %0d", last_commit,
+                                   commit_offset, commit_accept + commit_offset));
+        require_held("after the second COMMIT");
+      end
+
+      wait_busy_clear(write_accept, HoldPollLimit, busy_clear);
+      hold_end = last_commit + ShadowHoldCycles > write_accept ? last_commit + ShadowHoldCycles :
+          write_accept;
+      $display("COMMIT %0d, write %0d, last COMMIT %0d, TABLE_BUSY read clear in %0d",
+               commit_accept, write_accept, last_commit, busy_clear);
+      if (busy_clear < 0 || busy_clear > hold_end + TableAccessLimit + 4)
+        ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the hold ends in cycle %0d",
+                                 busy_clear, hold_end));
+
+      // the entry lands in the shadow bank of the last COMMIT
+      entry[model.tables.host_bank(vif.cycle, 1'b0)] = {staged[1], staged[0]};
+      check_both_banks(instrument, entry, $sformatf("write in w + %0d", write_offset));
+      check_both_banks(other, other_entry, "entry at the rewritten index");
+    endtask
+
+    // banked writes in the last cycle of the order-side hold and in the first after it, and a
+    // second COMMIT in the last cycle while a write waits
+    task test_held_write_hold_edge();
+      int session = 3;
+      int account;
+      int instruments[3];
+      int other;
+      bit [31:0] limits[3];
+      configure_unstalled();
+      account = account_pool[4];
+      other = instrument_pool[8];
+      foreach (instruments[i]) begin
+        instruments[i] = instrument_pool[5 + i];
+        limits[i] = 32'(rng.range(100, 900));
+      end
+
+      status_at_hold_edge(ShadowHoldCycles);
+      status_at_hold_edge(ShadowHoldCycles + 1);
+      write_at_hold_edge(instruments[0], other, ShadowHoldCycles, 0, limits[0]);
+      write_at_hold_edge(instruments[1], other, ShadowHoldCycles + 1, 0, limits[1]);
+      write_at_hold_edge(instruments[2], other, 1, ShadowHoldCycles, limits[2]);
+
+      // the last two entries share a bank, and the first is in the other one
+      commit_and_settle();
+      for (int i = 1; i < 3; i++)
+        quantity_orders(session, account, instruments[i], limits[i], REASON_MAX_QUANTITY, "new entry active");
+      commit_and_settle();
+      quantity_orders(session, account, instruments[0], limits[0], REASON_MAX_QUANTITY, "new entry active");
       check_counters();
     endtask
 
@@ -1419,6 +1845,11 @@ package ptg_throttle_test_pkg;
         "report_hold_two_commits": test_shadow_hold_report(3000 + rng.below(3000), 1'b1, 1'b1);
         "held_write_staging": test_held_write_staging(2000 + rng.below(1000), 1'b0);
         "held_write_staging_two_commits": test_held_write_staging(2000 + rng.below(1000), 1'b1);
+        "held_write_order_hold": test_held_write_staging(0, 1'b1);
+        "held_write_hold_edge": test_held_write_hold_edge();
+        "shadow_hold_status": test_shadow_hold_status();
+        "held_write_commit_race": test_held_write_commit_race();
+        "held_write_inject": test_held_write_inject();
         default: super.run_state(name, found);
       endcase
     endtask
