@@ -437,7 +437,7 @@ top parameters set most of the logic, and grouping units only adds cells:
 - `make netlist-sim` and `make netlist-reset` have each passed, but on two netlists of the same
   RTL: the reset check on a netlist synthesized before the keep on the RAM wrapper's write data
   copies returned, an attribute that changes no logic, and `gate_random_1` on the current one. The
-  reset check of the current netlist was stopped twice when the machine ran out of memory for
+  reset check of the current netlist was stopped when the machine ran out of memory for
   Icarus beside a layout and a CI run, so `make netlist-test` has not passed as one run. The cell
   functions, alone and nested, are proven against the libraries, but the conversion of the whole
   netlist is checked only by the simulation itself.
