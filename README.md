@@ -342,12 +342,19 @@ machine running out of memory (about 9.5 GB for the router, beside a full-size s
 runs and another layout), in its second iteration with 3,324 violations left and falling. Both
 runs are the two attempts, so the checks unit is listed with that figure in the known issues.
 
-The kill unit at 256 accounts (29,306 cells) reached +203.8 ps worst setup slack at WC after
-global routing, with no hold violation, in its first run, whose detailed routing was stopped so
-that CI runs had the machine. In its second run the detailed router was killed when the machine
-ran out of memory, at 8.3 GB beside two full-size syntheses, another layout and the tests. The
-sequencer's first run stopped at pin placement, because its 4,761 interface pins do not fit the die
-that its few cells need, so its core utilization is set to 0.5%, and its second run passed.
+The kill unit at 256 accounts (29,306 cells then, 29,264 on the current RTL) reached +203.8 ps worst
+setup slack at WC after global routing, with no hold violation, in its first run, whose detailed
+routing was stopped so that CI runs had the machine. In its second and third runs the detailed
+router was killed when the machine ran out of memory, at 8.3 GB and at 9.3 GB, beside a full-size
+synthesis, other layouts and the tests. The third run reached +272.6 ps worst setup slack at WC
+after global routing with 861 hold buffers and no hold violation, and its router had 5,002
+violations left at 80% of its first pass when it was killed. The two runs that failed are the two
+attempts, so the kill unit is listed in the known issues. The exposure unit (21,349 cells and 12
+macros at default sizes) reached +0.35 ps worst setup slack at WC after global routing in its first
+run, with 8,470 hold buffers and no hold violation, and its detailed router was stopped at 11.1 GB
+in its first pass, when the machine had no memory left for a CI run. The sequencer's first run
+stopped at pin placement, because its 4,761 interface pins do not fit the die that its few cells
+need, so its core utilization is set to 0.5%, and its second run passed.
 
 The lookup's first run at 30% failed detailed placement after 10,034 hold buffers, so it is laid
 out at 15%. In its second run the clock tree step found no setup violation and 1,768 endpoints with
@@ -425,6 +432,11 @@ top parameters set most of the logic, and grouping units only adds cells:
   at the reduced sizes), and at default sizes the extractor, cancel builder and control (67,520,
   81,313 and 246,708 cells in Area per unit). They are listed in the layout table, and no smaller
   build of them exists without a change to the RTL (see Sizes of the large units).
+- The kill unit at 256 accounts has not finished a layout after two attempts, because the detailed
+  router ran out of memory both times (at 8.3 GB and 9.3 GB on a shared 23 GB machine). Its best
+  figure is +272.6 ps worst setup slack at WC after global routing, with no hold violation (`make
+  pnr UNIT=kill`). The exposure unit's first run was stopped in detailed routing for the same
+  reason, at +0.35 ps after global routing.
 - The checks unit has not finished a layout after two attempts. Its best figure is the second
   run's +412.2 ps worst setup slack at WC after global routing, with no hold violation, and its
   detailed routing was stopped twice when the machine ran out of memory (`make pnr UNIT=checks`).
