@@ -186,7 +186,7 @@ than X, and the Verilator run has no X at all.
 | Cancel interval of a global pass over 64 sessions of one live order each, and of an account pass over one order in each of the 64 sessions, default sizes | one cancel every 8 cycles | 8.000 cycles over 63 intervals in both, every cancel at exactly the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of the walker alone, the builder taking cancel k at the first + 8k and the order store free two cycles in six: 64 sessions of one order, one order in each session under one account, session, account and global passes over a full book of 4,096 orders, a global pass that meets a bad session head and goes on as a scan, and a global scan after a list parity error | one cancel every 8 cycles | 8.00 cycles mean and 8 longest in every shape, no cancel later than the first + 8k | `make test` (`cancel_gen_shapes`) |
-| Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +441.3 ps, 0 of 196,130 endpoints failing, 1,079,194 cells and 1,008 macros, on the current RTL before the keep of the RAM wrapper's write data copies. That run has 722 pins over the slew limit and 722 over the capacitance limit, all on write data copies of the RAM wrapper's row groups that Yosys merged because their keep was lost when the enables gained a reset. The keep is back and the full-size run has not been repeated. The worst path is still the checks unit's negation of the notional limit, register to register (35 levels, 2,110.1 ps). Synthesis took 11,209 s and timing 145 s wall. The RTL before the extractor split gave +500.7 ps with no slew or capacitance violation | `make synth`, `make sta` |
+| Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +448.1 ps, 0 of 200,690 endpoints failing, no pin over the slew or capacitance limit, 1,096,484 cells, 148,093 flops and 1,008 macros. The worst path is the checks unit's negation of the notional limit, register to register (35 levels, 2,103.5 ps). Paths from `rst_n` are not timed, and one endpoint is unconstrained (the D input of the control unit's `init_pending` flop, whose only input is the reset). Synthesis took 8,164 s and timing 142 s wall on one shared core | `make synth`, `make sta` |
 | Top-level test on the reduced-size netlist, against the reference model | passes | `gate_random_1` passed: 2,650 messages, every verdict, notice, audit record and egress beat equal to the model, on a netlist of 933,981 cells and 85 macros of the current RTL. Synthesis 3,211 s, Verilator and the compile of its model 1,591 s wall (2,687 CPU s on two shared cores), run 262 s | `make netlist-sim` |
 | Control outputs of the reduced-size netlist after a reset of one edge from X, idle inputs, ASAP7 RVT cell models | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it, `s_order_tready` first high 2,052 cycles after reset, on a netlist of 928,147 cells and 85 macros of the RTL with the RAM wrapper's enable reset and without the keep on its write data copies, an attribute that changes no logic. Synthesis 3,826 s, Icarus build and run 1,845 s wall on one shared core | `make netlist-reset` |
 | Line coverage of the RTL units, whole block | 90% | 100.0%, 908 of 908 points (11 lines and the branches of 1 line left out with reasons), merged over the 144 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
@@ -422,11 +422,9 @@ top parameters set most of the logic, and grouping units only adds cells:
   48-byte message in 13 cycles at full load), and a cancel image of 57 bytes or more holds
   released messages back until the pass ends, as the specification states.
 - Timing of the whole block is measured after synthesis only, without placement, wire delay or a
-  clock tree (`make synth`, `make sta`, about three hours, see Measured results). The last run
-  has 722 slew and 722 capacitance violations on RAM write data copies that synthesis merged
-  because they had lost their keep. The keep is restored in the RTL, and the full-size run has not
-  been repeated with it. Only the units in the layout table have been laid out, and the verdict,
-  framer and hold line units have passed (see Layout per unit).
+  clock tree (`make synth`, `make sta`, about two and a half hours, see Measured results). Only
+  the units in the layout table have been laid out, and the verdict, framer, hold line, sequencer
+  and notice units have passed (see Layout per unit).
 - Five units stay past 40,000 cells alone, because package constants rather than top parameters
   set most of their logic: the throttle (58,600 cells at 256 accounts), the position (76,883 cells
   at the reduced sizes), and at default sizes the extractor, cancel builder and control (67,520,
