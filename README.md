@@ -188,7 +188,7 @@ than X, and the Verilator run has no X at all.
 | Cancel interval of the walker alone, the builder taking cancel k at the first + 8k and the order store free two cycles in six: 64 sessions of one order, one order in each session under one account, session, account and global passes over a full book of 4,096 orders, a global pass that meets a bad session head and goes on as a scan, and a global scan after a list parity error | one cancel every 8 cycles | 8.00 cycles mean and 8 longest in every shape, no cancel later than the first + 8k | `make test` (`cancel_gen_shapes`) |
 | Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +448.1 ps, 0 of 200,690 endpoints failing, no pin over the slew or capacitance limit, 1,096,484 cells, 148,093 flops and 1,008 macros. The worst path is the checks unit's negation of the notional limit, register to register (35 levels, 2,103.5 ps). Paths from `rst_n` are not timed, and one endpoint is unconstrained (the D input of the control unit's `init_pending` flop, whose only input is the reset). Synthesis took 8,164 s and timing 142 s wall on one shared core | `make synth`, `make sta` |
 | Top-level test on the reduced-size netlist, against the reference model | passes | `gate_random_1` passed: 2,650 messages, every verdict, notice, audit record and egress beat equal to the model, on a netlist of 933,981 cells and 85 macros of the current RTL. Synthesis 3,211 s, Verilator and the compile of its model 1,591 s wall (2,687 CPU s on two shared cores), run 262 s | `make netlist-sim` |
-| Control outputs of the reduced-size netlist after a reset of one edge from X, idle inputs, ASAP7 RVT cell models | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it, `s_order_tready` first high 2,052 cycles after reset, on a netlist of 928,147 cells and 85 macros of the RTL with the RAM wrapper's enable reset and without the keep on its write data copies, an attribute that changes no logic. Synthesis 3,826 s, Icarus build and run 1,845 s wall on one shared core | `make netlist-reset` |
+| Control outputs of the reduced-size netlist after a reset of one edge from X, idle inputs, ASAP7 RVT cell models | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it, `s_order_tready` first high 2,052 cycles after reset, on the same netlist as `gate_random_1` above. Icarus build and run 869 s wall on one shared core | `make netlist-reset` |
 | Line coverage of the RTL units, whole block | 90% | 100.0%, 908 of 908 points (11 lines and the branches of 1 line left out with reasons), merged over the 144 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
 | Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,329 of 1,330 points, same run | `make ci` (coverage phase) |
 | Cover points of the test plan hit | all | 84 of 84, same run | `make ci` (coverage phase) |
@@ -444,13 +444,11 @@ top parameters set most of the logic, and grouping units only adds cells:
   +0.02 ps with 17,083 buffers, 55 of which could not be placed (`make pnr UNIT=lookup`). The
   hold buffers come from the unit's inputs, which arrive 60 ps after the clock port while the
   clock tree reaches the lookup's flops and macros about 600 ps later (see below).
-- `make netlist-sim` and `make netlist-reset` have each passed, but on two netlists of the same
-  RTL: the reset check on a netlist synthesized before the keep on the RAM wrapper's write data
-  copies returned, an attribute that changes no logic, and `gate_random_1` on the current one. The
-  reset check of the current netlist was stopped when the machine ran out of memory for
-  Icarus beside a layout and a CI run, so `make netlist-test` has not passed as one run. The cell
-  functions, alone and nested, are proven against the libraries, but the conversion of the whole
-  netlist is checked only by the simulation itself.
+- `make netlist-sim` and `make netlist-reset` were run one after the other on the same netlist
+  and both passed, but not yet as one `make netlist-test`. Icarus needs about 8.5 GB for the build
+  of the reset check, and its first two builds were stopped when the machine ran out of memory
+  beside layouts and a CI run. The cell functions, alone and nested, are proven against the
+  libraries, but the conversion of the whole netlist is checked only by the simulation itself.
 - In the reset check from X (`make netlist-reset`) every one of the 85 macros sees unknown
   `ce_in`, `we_in` and `addr_in` at the reset edge itself, because the registered input stage of
   the RAM wrapper is unknown until that edge. From the first edge after reset on, no macro sees an
