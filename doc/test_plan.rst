@@ -68,43 +68,43 @@ Rules and cover points
    * - Order ingress, Flow control
      - ``s_order_tready`` falls only at a message boundary, and a held message waits there
      - ``ptg_ingress_cover.order_held``
-     - ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_egress``, ``gate_cancel_kill_stream`` and 41 more
+     - ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_egress``, ``gate_cancel_kill_stream`` and 51 more
    * - Order ingress, Flow control
      - Beats waiting in the egress FIFO hold the next message back
      - ``ptg_ingress_cover.held_for_egress``
-     - ``gate_cancel_commit``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_random_2``, ``gate_cancel_rate``, ``gate_egress_stall`` and 24 more
+     - ``gate_cancel_commit``, ``gate_cancel_latency_recovery``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_random_2``, ``gate_cancel_rate`` and 27 more
    * - Order ingress, Flow control
      - The notice and audit FIFOs must have room for every message in the pipeline plus one
      - ``ptg_ingress_cover.held_for_notice``, ``ptg_ingress_cover.held_for_audit``
-     - ``gate_cancel_commit``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_rate``, ``gate_notice_hold``, ``gate_random_2``
+     - ``gate_cancel_commit``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_rate``, ``gate_notice_hold``, ``gate_random_2`` and 1 more
    * - Order ingress, Flow control
      - A message shorter than 48 bytes is followed by a low ``s_order_tready`` until c6
      - ``ptg_ingress_cover.short_message_spacing``
-     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 9 more
+     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 12 more
    * - Order ingress
      - A message of 192 bytes (24 beats) is accepted
      - ``ptg_ingress_cover.longest_message``
-     - ``gate_egress_stall``, ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3`` and 13 more
+     - ``gate_egress_stall``, ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3`` and 15 more
    * - Order ingress, Framing faults
      - A gap, a change of ``tuser``, a 24th beat without ``tlast``, a partial ``tkeep`` before the last beat and a bad last ``tkeep`` are framing faults
      - ``ptg_ingress_cover.fault_gap``, ``ptg_ingress_cover.fault_session_change``, ``ptg_ingress_cover.fault_too_long``, ``ptg_ingress_cover.fault_partial_keep``, ``ptg_ingress_cover.fault_last_keep``
-     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 16 more
+     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 17 more
    * - Order ingress, Timing
      - After an egress stall the released beats leave from the egress FIFO and the latency returns to 32 cycles
      - ``ptg_egress_cover.egress_stall``, ``ptg_egress_cover.released_from_fifo``
-     - ``gate_cancel_commit``, ``gate_cancel_egress``, ``gate_cancel_long_image``, ``gate_cancel_long_stall``, ``gate_cancel_random_1``, ``gate_cancel_random_2`` and 27 more
+     - ``gate_cancel_commit``, ``gate_cancel_egress``, ``gate_cancel_latency_recovery``, ``gate_cancel_long_image``, ``gate_cancel_long_stall``, ``gate_cancel_random_1`` and 30 more
    * - Templates and extraction, Template match
      - The lowest-numbered matching template is used, for sessions of every layout
      - ``ptg_extract_cover.later_template``, ``extract_cg.layout``
-     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor`` and 80 more
+     - ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_egress``, ``gate_cancel_kill_stream`` and 66 more
    * - Templates and extraction, Truncation and length
      - A present field past the message or past byte 63 rejects it with ``TRUNCATED``
      - ``ptg_extract_cover.field_past_message``
-     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 17 more
+     - ``gate_features_off``, ``gate_framing``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset`` and 18 more
    * - Templates and extraction, Required fields
      - An account or instrument out of range and a saturated price are field errors
      - ``ptg_extract_cover.account_out_of_range``, ``ptg_extract_cover.instrument_out_of_range``, ``ptg_extract_cover.price_saturated_seen``
-     - ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset``, ``gate_reset_2`` and 15 more
+     - ``gate_features_off``, ``gate_kill_account_range``, ``gate_kill_account_range_default``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3`` and 17 more
    * - Checks
      - Every reason code is produced, and released messages as well
      - ``verdict_cg.reason``
@@ -116,7 +116,7 @@ Rules and cover points
    * - Checks
      - The lowest code wins when a stateless check and a state check fail together, when two state checks fail, and when a throttle fails beside a book, position or exposure check
      - ``ptg_verdict_cover.stateless_over_state``, ``ptg_verdict_cover.two_state_checks``, ``ptg_verdict_cover.throttle_under_state_check``
-     - ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reset``, ``gate_reset_2`` and 20 more
+     - ``gate_features_off``, ``gate_kill_account_range``, ``gate_kill_account_range_default``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3`` and 24 more
    * - Checks, Parity
      - A parity error in each table an order-side message uses is one parity event logged with that table
      - ``parity_cg.order_table``
@@ -132,7 +132,7 @@ Rules and cover points
    * - Checks, Parity
      - A host read of a bad entry is a parity event
      - ``ptg_control_cover.host_read_parity``
-     - ``gate_parity``, ``gate_parity_together``, ``gate_reset``, ``gate_reset_2``, ``gate_state_parity``, ``gate_throttle_tables``
+     - ``gate_held_write_inject``, ``gate_parity``, ``gate_parity_together``, ``gate_reset``, ``gate_reset_2``, ``gate_state_parity`` and 1 more
    * - Checks, Parity
      - A parity error in the cancel image, cancel template or session entry read by a cancel build is a parity event
      - ``ptg_control_cover.cancel_build_parity``
@@ -144,7 +144,7 @@ Rules and cover points
    * - Reference prices
      - The reference-price port is not ready in the cycle an order reads the table
      - ``ptg_ingress_cover.reference_held``
-     - ``gate_features_off``, ``gate_latency``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reference`` and 8 more
+     - ``gate_features_off``, ``gate_latency``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_reference`` and 10 more
    * - Reports
      - Reports of every kind extract and apply
      - ``report_cg.kind``
@@ -152,27 +152,27 @@ Rules and cover points
    * - Reports
      - Reports may have gaps, and at most one enters the extractor every six cycles
      - ``ptg_ingress_cover.report_gap``, ``ptg_ingress_cover.report_held``
-     - ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3``, ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default`` and 17 more
+     - ``gate_features_off``, ``gate_held_write_staging``, ``gate_held_write_staging_two_commits``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3`` and 19 more
    * - Reports
      - Invalid and unknown reports are counted and change nothing
      - ``ptg_state_cover.report_invalid_seen``, ``ptg_state_cover.report_unknown_seen``
-     - ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_kill_stream``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_random_2`` and 32 more
+     - ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_kill_stream``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_random_2`` and 34 more
    * - State and commit order
      - Reports and host state writes commit in the commit window
      - ``ptg_commit_cover.report_commit_seen``, ``ptg_commit_cover.host_commit_seen``
-     - ``gate_book_exhaust``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity`` and 66 more
+     - ``gate_book_exhaust``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity`` and 71 more
    * - State and commit order
      - A report and a host write ready in the same cycle are served report first
      - ``ptg_commit_cover.report_host_tie``
-     - ``gate_report_host_wait``, ``gate_report_load``, ``gate_throttle_tables``
+     - ``gate_report_host_wait``, ``gate_report_load``, ``gate_state_churn``, ``gate_state_edges``, ``gate_throttle_tables``
    * - State and commit order
      - A waiting report or host write keeps 2 cycles from every order commit and from the previous served commit, and waits at most 8 cycles
      - ``ptg_commit_cover.wait_for_order``, ``ptg_commit_cover.wait_for_commit``, ``ptg_commit_cover.two_waiting``, ``ptg_commit_cover.long_wait``
-     - ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_kill_stream``, ``gate_cancel_layouts`` and 39 more. ``ptg_commit_cover.long_wait`` is a run of four waiting cycles without a served commit, the longest that the commit rule allows. First beats are at least 6 cycles apart, so the three barred cycles around one order commit never meet those of the next, and a served commit bars only the cycle after it
+     - ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_kill_stream``, ``gate_cancel_layouts`` and 41 more
    * - State and commit order
      - Served commits packed 2 cycles from order commits on either side, and a host write 2 cycles after a report
      - ``ptg_commit_cover.report_after_order``, ``ptg_commit_cover.order_after_report``, ``ptg_commit_cover.host_after_report``
-     - ``gate_book_exhaust``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_kill_stream`` and 44 more
+     - ``gate_book_exhaust``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_kill_stream`` and 46 more
    * - State and commit order, Throttles
      - Session and account buckets and the ratio window reject, alone and together
      - ``ptg_state_cover.session_throttle_fail``, ``ptg_state_cover.account_throttle_fail``, ``ptg_state_cover.both_buckets_fail``, ``ptg_state_cover.ratio_fail``, ``ptg_state_cover.ratio_and_bucket_fail``
@@ -184,7 +184,7 @@ Rules and cover points
    * - Kill and mass cancel
      - A kill written in cycle w applies from c0 = w + 4 and not at w + 3
      - ``ptg_state_cover.kill_last_before``, ``ptg_state_cover.kill_first_after``
-     - ``gate_cancel_commit``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_random_2``, ``gate_cancel_rate``, ``gate_cancel_release_race`` and 4 more
+     - ``gate_cancel_commit``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_random_2``, ``gate_cancel_rate``, ``gate_cancel_release_race`` and 5 more
    * - Kill and mass cancel
      - A report that meets a bad book entry raises the global kill, and one that meets a bad account-side entry raises its account's kill
      - ``ptg_state_cover.kill_raised_global``, ``ptg_state_cover.kill_raised_account``
@@ -196,7 +196,7 @@ Rules and cover points
    * - Kill and mass cancel
      - The cursor moves on when its order leaves the lists
      - ``ptg_walk_cover.cursor_order_leaves``
-     - ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_kill_stream`` and 35 more
+     - ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_kill_stream`` and 38 more
    * - Kill and mass cancel
      - A list parity error found by the walk switches the pass to the scan, and later passes start as scans
      - ``ptg_pass_cover.walk_finds_list_error``, ``ptg_walk_cover.walk_switches_to_scan``, ``ptg_pass_cover.pass_starts_as_scan``
@@ -208,23 +208,23 @@ Rules and cover points
    * - Kill and mass cancel
      - A due cancel takes the next message boundary ahead of released messages, waits behind a message in flight or a presented first beat, and overdue cancels leave back to back, also under egress stalls
      - ``ptg_egress_cover.cancel_ahead_of_release``, ``ptg_egress_cover.cancel_after_message``, ``ptg_egress_cover.cancel_behind_presented``, ``ptg_egress_cover.cancels_back_to_back``, ``ptg_egress_cover.cancel_stalled``
-     - ``gate_cancel_commit``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_long_image``, ``gate_cancel_long_stall``, ``gate_cancel_random_1`` and 2 more
+     - ``gate_cancel_commit``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_latency_recovery``, ``gate_cancel_long_image``, ``gate_cancel_long_stall`` and 3 more
    * - Control
      - A ``COMMIT`` written in cycle w flips the bank from c0 = w + 4 and not at w + 3
      - ``ptg_state_cover.bank_last_before``, ``ptg_state_cover.bank_first_after``
-     - ``gate_bank_commit_exposure``, ``gate_commit``, ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3`` and 3 more
+     - ``gate_bank_commit_exposure``, ``gate_commit``, ``gate_features_off``, ``gate_random_1``, ``gate_random_2``, ``gate_random_3`` and 7 more
    * - Control
      - Banked table writes wait for the shadow hold of orders and of reports that sampled the old bank
      - ``ptg_control_cover.write_held_by_shadow``, ``ptg_control_cover.hold_by_report``
-     - ``gate_commit``, ``gate_ratio_commit_order``, ``gate_ratio_commit_order_default``, ``gate_report_hold_commit``, ``gate_report_hold_two_commits``, ``gate_shadow_hold_report``
+     - ``gate_commit``, ``gate_held_write_commit_race``, ``gate_held_write_hold_edge``, ``gate_held_write_inject``, ``gate_held_write_order_hold``, ``gate_held_write_staging`` and 8 more
    * - Control, Reset and init
      - The init sweep ends and the ports become ready
      - ``ptg_control_cover.init_done``
-     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor`` and 82 more
+     - ``gate_bank_commit_exposure``, ``gate_book_exhaust``, ``gate_book_full``, ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor`` and 94 more
    * - Host interface, Interrupts
      - ``irq`` rises for an enabled status bit
      - ``ptg_extract_cover.interrupt_raised``
-     - ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_kill_stream`` and 18 more
+     - ``gate_cancel_build_parity``, ``gate_cancel_commit``, ``gate_cancel_cursor``, ``gate_cancel_egress``, ``gate_cancel_head_parity``, ``gate_cancel_kill_stream`` and 20 more
 
 Results
 -------
@@ -237,10 +237,10 @@ Results
      - Figure
    * - Line coverage of the block
      - 90%
-     - 100.0% (908 of 908 points, 11 lines excluded)
+     - 100.0% (911 of 911 points, 11 lines excluded)
    * - Branch coverage of the block
      - 90%
-     - 99.9% (1,329 of 1,330 points, the branches of 1 line excluded)
+     - 99.9% (1,335 of 1,336 points, the branches of 1 line excluded)
    * - Units under 90% of lines or branches
      - none named
      - none, the lowest is ``ptg_cancel_builder.sv`` at 97.8% of branches
@@ -248,9 +248,9 @@ Results
      - all hit
      - 84 of 84 hit
 
-The figures are those of the two-core ``.ci/run`` given in Ortona-PTR, CI time, which merged 144
-tests. ``cancel_gen_scan_scope`` is a known issue, so it was not counted. That run had the two
-newest state tests and the scope-list reads past the table.
+The figures and the tests that reach each cover point are those of the two-core ``.ci/run`` given
+in Ortona-PTR, CI time, which merged 154 tests. ``cancel_gen_scan_scope`` is a known issue, so it
+was not counted.
 
 
 Rules checked without a cover point
@@ -290,11 +290,7 @@ Rules with tests from the verification of mass cancel and of the state core
 ---------------------------------------------------------------------------
 
 The verification of mass cancel and of the state core adds the tests below, some of them new and
-some extending tests of the list. All of them but ``gate_held_write_staging``,
-``gate_held_write_staging_two_commits``, ``gate_held_write_order_hold``,
-``gate_held_write_hold_edge``, ``gate_held_write_commit_race``, ``gate_held_write_inject``,
-``gate_shadow_hold_status`` and ``gate_cancel_latency_recovery`` were counted in the measured run
-above. Those eight were added after it.
+some extending tests of the list. All of them were counted in the measured run above.
 
 .. list-table:: Rules and tests of the mass-cancel and state-core verification
    :header-rows: 1

@@ -189,11 +189,11 @@ than X, and the Verilator run has no X at all.
 | Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement | 0 or more at 2,560 ps | +448.1 ps, 0 of 200,690 endpoints failing, no pin over the slew or capacitance limit, 1,096,484 cells, 148,093 flops and 1,008 macros. The worst path is the checks unit's negation of the notional limit, register to register (35 levels, 2,103.5 ps). Paths from `rst_n` are not timed, and one endpoint is unconstrained (the D input of the control unit's `init_pending` flop, whose only input is the reset). Synthesis took 8,164 s and timing 142 s wall on one shared core | `make synth`, `make sta` |
 | Top-level test on the reduced-size netlist, against the reference model | passes | `gate_random_1` passed: 2,650 messages, every verdict, notice, audit record and egress beat equal to the model, on a netlist of 933,981 cells and 85 macros of the current RTL. Synthesis 3,211 s, Verilator and the compile of its model 1,591 s wall (2,687 CPU s on two shared cores), run 262 s | `make netlist-sim` |
 | Control outputs of the reduced-size netlist after a reset of one edge from X, idle inputs, ASAP7 RVT cell models | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it, `s_order_tready` first high 2,052 cycles after reset, on the same netlist as `gate_random_1` above. Icarus build and run 869 s wall on one shared core | `make netlist-reset` |
-| Line coverage of the RTL units, whole block | 90% | 100.0%, 908 of 908 points (11 lines and the branches of 1 line left out with reasons), merged over the 144 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
-| Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,329 of 1,330 points, same run | `make ci` (coverage phase) |
+| Line coverage of the RTL units, whole block | 90% | 100.0%, 911 of 911 points (11 lines and the branches of 1 line left out with reasons), merged over the 154 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
+| Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,335 of 1,336 points, same run | `make ci` (coverage phase) |
 | Cover points of the test plan hit | all | 84 of 84, same run | `make ci` (coverage phase) |
 | Formal proofs at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in Formal Proofs, Proofs) | every proof passes | 9 of 9 pass, the longest (sequencer, pdr) in 79 s on two cores | `make formal` (static phase of `make ci`) |
-| Planted RTL faults caught | all must-kill rows | The table holds 58 rows, 31 in control logic: 55 must-kill and 3 proved equivalent (m021, m025, m042), none waived. The equivalence proofs passed 3 of 3 in 256 s wall on two cores. 55 of 55 must-kill rows were killed in the mutation phase of a clean-clone `.ci/run` on six cores (before m021 was proved it still survived there as a waived row) | `make mutants` (mutation phase of `make ci`, which also runs `make mutants-equiv`) |
+| Planted RTL faults caught | all must-kill rows | The table holds 58 rows, 31 in control logic: 55 must-kill and 3 proved equivalent (m021, m025, m042), none waived. 55 of 55 must-kill rows were killed and 3 of 3 equivalent rows proved in the mutation phase of the two-core clean-clone `.ci/run` of CI time | `make mutants` (mutation phase of `make ci`, which also runs `make mutants-equiv`) |
 
 The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
 random multi-session tests (`gate_random_1` to `gate_random_3`, three layouts, random egress
@@ -215,37 +215,32 @@ Review at the egress.
 ### CI time
 
 `.ci/run` on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1 bash .ci/run`),
-took 82.1 minutes (4,927 s wall) and passed: 9 of 9 proofs, 51 of 51 must-kill mutants killed,
-144 tests passed and 0 failed, and the coverage report passed. It has not been repeated since
-the list gained the `gate_held_write_` tests and `gate_shadow_hold_status` and the mutant table
-four must-kill rows (55 now). The other six cores of the machine ran a full-size
-synthesis, two layouts and a second CI run at the same time, and in its first hour other test
-builds shared its two cores. The best figure so far is
-69.4 minutes (4,165 s wall, 8,273 CPU seconds), measured the same way on a quieter machine with
-two tests fewer. CI aims at ten minutes, and a run may take at most 120 minutes (see Known issues).
-CPU seconds are user time.
+took 86.8 minutes (5,208 s wall) and passed: 9 of 9 proofs, 55 of 55 must-kill mutants killed, 3 of
+3 equivalence proofs, 154 tests passed and 0 failed (the known-issue test `cancel_gen_scan_scope`
+failing as listed), and the coverage report passed. The other six cores of the machine ran a
+full-size synthesis, layouts and Icarus at the same time, and memory ran out three times for the
+other jobs during the run. CI aims at ten minutes, and a run may take at most 120 minutes (see Known
+issues). The best figure so far is 69.4 minutes, on a quieter machine with 12 tests fewer. CPU
+seconds are user time.
 
 | Phase | Wall (s) | CPU (s) |
 | --- | ---: | ---: |
-| static (lint, elab, formal) | 451 | 435 |
-| mutants | 2,100 | 1,804 |
-| test | 4,921 | 6,459 |
-| coverage | 5 | 5 |
-| all, side by side on two cores | 4,926 | 8,702 |
+| static (lint, elab, formal) | 452 | 361 |
+| mutants | 3,007 | 2,016 |
+| test | 5,204 | 5,732 |
+| coverage | 4 | 4 |
+| all, side by side on two cores | 5,208 | 8,114 |
 
 | Longest builds | CPU (s) | Longest runs | CPU (s) |
 | --- | ---: | --- | ---: |
-| `gate_default` | 954 | `gate_book_full` | 159 |
-| `gate_reduced` | 905 | `gate_live_count_wrap` | 154 |
-| `gate_minimal` | 855 | `gate_cancel_requests` | 109 |
-| `control_off` | 322 | `gate_ratio_saturation` | 104 |
-| `book` | 133 | `gate_cancel_rate` | 104 |
+| `gate_default` | 1,056 | `gate_live_count_wrap` | 146 |
+| `gate_reduced` | 939 | `gate_book_full` | 138 |
+| `gate_minimal` | 774 | `gate_cancel_rate` | 97 |
+| `control_off` | 283 | `gate_ratio_saturation` | 91 |
+| `book_default` | 103 | `gate_cancel_requests` | 89 |
 
 The builds of `control` and of most unit testbenches are shared with the mutation baseline
-through ccache, so they cost little in the test phase. The same run on all eight cores of this
-machine, with a layout run on three of the cores beside it, took 20.6 minutes (1,235 s wall, 8,079
-CPU seconds: static 439, mutants 2,045, test 5,591, coverage 4) and passed, on the list before the
-two newest state tests.
+through ccache, so they cost little in the test phase.
 
 ### Area per unit
 
@@ -465,14 +460,17 @@ top parameters set most of the logic, and grouping units only adds cells:
 - The template and session read selects that the extractors drive into the table access are single
   wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack (`make
   synth`, `make sta`), but placement may change that.
-- `.ci/run` pinned to two cores takes 69.4 minutes and 8,273 CPU seconds at best (see CI time), and
-  82.1 minutes on a loaded machine on the list of that run, far past the ten minutes aimed at, though inside
-  the 120 minutes a CI run may take. The 69.4 minutes are the best figure after two attempts. The code before ccache and the book testbench rework took 2 hours 43 minutes
-  on two cores and failed, with `book_full_size` past its time-out. The three top-level builds
-  take 2,714 CPU seconds, gcc on about 47 MB of C++ each, and the top-level runs most of the rest.
-  C++ optimization below -O1 makes the runs several times slower, so it does not pay. The unit
-  testbenches of the units that are not among the hardest have not been folded into top-level
-  tests, because their mutant rows would then need top-level builds and runs.
+- `.ci/run` pinned to two cores takes 69.4 minutes and 8,273 CPU seconds at best, and 86.8 minutes
+  and 8,114 CPU seconds on the current list of 155 tests on a loaded machine (see CI time), far past
+  the ten minutes aimed at, though inside the 120 minutes a CI run may take. The 69.4 minutes are
+  the best figure after two attempts. The code before ccache and the book testbench rework took 2
+  hours 43 minutes on two cores and failed, with `book_full_size` past its time-out. The three
+  top-level builds take about 2,800 CPU seconds, gcc on about 47 MB of C++ each, and the top-level
+  runs most of the rest. C++ optimization below -O1 makes the runs several times slower, so it does
+  not pay. A change of a testbench or model file recompiles almost all of a top-level build, so
+  ccache helps only the unchanged builds. The unit testbenches of the units that are not among the
+  hardest have not been folded into top-level tests, because their mutant rows would then need
+  top-level builds and runs.
 - A mutant or a test build that runs into its wall-clock limit is ended by killing every process
   of its builds and runs except make, which then exits by itself and gives its jobserver tokens
   back. The mutant is reported as a time-out. A make that has not exited 10 s later is killed
