@@ -86,7 +86,7 @@ Built and tested:
 | `doc/` | interface specification (`interface.rst`) with its generated hash rows (`hash_rows.inc`), state-core design (`state_core.rst`), design review (`design_review.rst`), test plan (`test_plan.rst`) and formal proofs (`formal.rst`) |
 | `syn/` | ASAP7 flow configuration with its table of layout units, clock and port constraints, timing script, layout report script, hold-repair script, elaboration script |
 | `sw/` | C register header |
-| `scripts/` | test runner, coverage report, formal proof runner, mutation flow, per-unit area table, layout report check, netlist conversion of `make netlist-sim`, hash table generator, register header check |
+| `scripts/` | test runner, coverage report, formal proof runner, mutation flow, per-unit area table, layout report check, netlist conversion of `make netlist-sim`, BOOK_FULL probability estimate, hash table generator, register header check |
 | `.ci/` | CI entry script `run` |
 
 ## Build and test
