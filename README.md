@@ -347,9 +347,12 @@ violations left at 80% of its first pass when it was killed. The two runs that f
 attempts, so the kill unit is listed in the known issues. The exposure unit (21,349 cells and 12
 macros at default sizes) reached +0.35 ps worst setup slack at WC after global routing in its first
 run, with 8,470 hold buffers and no hold violation, and its detailed router was stopped at 11.1 GB
-in its first pass, when the machine had no memory left for a CI run. The sequencer's first run
-stopped at pin placement, because its 4,761 interface pins do not fit the die that its few cells
-need, so its core utilization is set to 0.5%, and its second run passed.
+in its first pass, when the machine had no memory left for a CI run. The egress unit (29,483 cells)
+reached +370.4 ps worst setup slack at WC after global routing in its first run, with 893 hold
+buffers and no hold violation, and its detailed router, at 9.2 GB, still had 4,285 violations in its
+second pass when the run was stopped for want of time. The sequencer's first run stopped at pin
+placement, because its 4,761 interface pins do not fit the die that its few cells need, so its core
+utilization is set to 0.5%, and its second run passed.
 
 The lookup's first run at 30% failed detailed placement after 10,034 hold buffers, so it is laid
 out at 15%. In its second run the clock tree step found no setup violation and 1,768 endpoints with
