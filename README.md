@@ -432,7 +432,8 @@ top parameters set most of the logic, and grouping units only adds cells:
   router ran out of memory both times (at 8.3 GB and 9.3 GB on a shared 23 GB machine). Its best
   figure is +272.6 ps worst setup slack at WC after global routing, with no hold violation (`make
   pnr UNIT=kill`). The exposure unit's first run was stopped in detailed routing for the same
-  reason, at +0.35 ps after global routing.
+  reason, at +0.35 ps after global routing, and the egress unit's first run for want of time, at
+  +370.4 ps.
 - The checks unit has not finished a layout after two attempts. Its best figure is the second
   run's +412.2 ps worst setup slack at WC after global routing, with no hold violation, and its
   detailed routing was stopped twice when the machine ran out of memory (`make pnr UNIT=checks`).
