@@ -795,10 +795,14 @@ package ptg_model_pkg;
       if (idle ? write_held(cycle) : (cycle - last_commit <= ShadowHoldCycles + BankSwitchDelay ||
           report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) != 0))
         return;
-      tables.record(held_write_table, tables.host_bank(cycle, 1'b0), held_write_index, cycle,
+      land_held_write_at(cycle);
+    endfunction
+
+    function void land_held_write_at(longint at);
+      tables.record(held_write_table, tables.host_bank(at, 1'b0), held_write_index, at,
                     held_write_image, held_write_bad);
       held_write_valid = 1'b0;
-      held_write_landed = cycle;
+      held_write_landed = at;
     endfunction
 
     // an injection armed while the last held write waited, taken by that write when it landed
@@ -810,11 +814,7 @@ package ptg_model_pkg;
 
     // the write of a race landed in the shadow bank before the flip of that COMMIT, or after it
     function void settle_held_write(bit early);
-      longint at = early ? held_write_race - 1 : held_write_race + BankSwitchDelay;
-      tables.record(held_write_table, tables.host_bank(at, 1'b0), held_write_index, at,
-                    held_write_image, held_write_bad);
-      held_write_valid = 1'b0;
-      held_write_landed = at;
+      land_held_write_at(early ? held_write_race - 1 : held_write_race + BankSwitchDelay);
       held_write_race = LongintMin;
     endfunction
 

@@ -1294,6 +1294,13 @@ package ptg_throttle_test_pkg;
                  vif.cycle - since < limit);
     endtask
 
+    // TABLE_BUSY must read clear within the access limit after the hold that ends in hold_end
+    function void check_busy_clear(longint busy_clear, longint hold_end);
+      if (hold_end < 0 || busy_clear < 0 || busy_clear > hold_end + TableAccessLimit + 4)
+        ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the hold ends in cycle %0d",
+                                 busy_clear, hold_end));
+    endfunction
+
     task commit_during_hold(output longint accept);
       bit [1:0] response;
       write(RegCommit, 32'h1, response, accept);
@@ -1406,9 +1413,7 @@ package ptg_throttle_test_pkg;
         hold_end = model.report_hold.reports.size() > 0 ? model.report_hold.reports[$].ready : -1;
       $display("gap %0d, commit %0d, write %0d, last commit %0d, hold end %0d, TABLE_BUSY read clear in %0d",
                gap, commit_accept, write_accept, last_commit, hold_end, busy_clear);
-      if (hold_end < 0 || busy_clear < 0 || busy_clear > hold_end + TableAccessLimit + 4)
-        ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the hold ends in cycle %0d",
-                                 busy_clear, hold_end));
+      check_busy_clear(busy_clear, hold_end);
 
       // the staged entry waits in the shadow bank, the active bank keeps the old one
       check_banked(TableInstrumentConfig, instrument, 1'b0, staged, "held entry in the shadow bank");
@@ -1440,32 +1445,6 @@ package ptg_throttle_test_pkg;
       for (int bank = 0; bank < 2; bank++)
         check_banked(TableInstrumentConfig, instrument, 1'(bank == active),
                      '{entry[bank][31:0], entry[bank][63:32]}, $sformatf("%s, bank %0d", what, bank));
-    endtask
-
-    // SHADOW_HOLD read in w + offset after a COMMIT in w
-    task status_at_hold_edge(input int offset);
-      ptg_host_request request = new();
-      longint commit_accept;
-      bit expected;
-      commit(commit_accept);
-      request.address = RegStatus;
-      request.start_cycle = commit_accept + offset;
-      host.reads.push_back(request);
-      while (!request.done) @(posedge vif.clk);
-      @(posedge vif.clk);
-      expected = model.write_held(request.accept);
-      $display("COMMIT %0d, STATUS read %0d reads 0x%08h", commit_accept, request.accept,
-               request.data);
-      if (request.accept != commit_accept + offset)
-        ptg_log::error($sformatf("STATUS read accepted in cycle %0d, w + %0d is %0d", request.accept,
-                                 offset, commit_accept + offset));
-      if (expected != (request.accept - commit_accept <= ShadowHoldCycles))
-        ptg_log::error($sformatf("the model gives SHADOW_HOLD %0d in w + %0d", expected,
-                                 request.accept - commit_accept));
-      if (request.data[StatusShadowHold] != expected)
-        ptg_log::error($sformatf("STATUS read in w + %0d shows SHADOW_HOLD %0d, the model gives %0d",
-                                 request.accept - commit_accept, request.data[StatusShadowHold],
-                                 expected));
     endtask
 
     // a COMMIT in cycle w, a second one in w + second when that is not zero, and a STATUS read
@@ -1591,9 +1570,7 @@ package ptg_throttle_test_pkg;
       wait_busy_clear(commit_accept, HoldPollLimit, busy_clear);
       $display("COMMIT %0d, write %0d, second COMMIT %0d, TABLE_BUSY read clear in %0d",
                commit_accept, write_accept, second_accept, busy_clear);
-      if (busy_clear < 0 || busy_clear > second_accept + ShadowHoldCycles + TableAccessLimit + 4)
-        ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the later hold ends in cycle %0d",
-                                 busy_clear, second_accept + ShadowHoldCycles));
+      check_busy_clear(busy_clear, second_accept + ShadowHoldCycles);
 
       // the entry is in exactly one bank, and the other keeps its old one
       active = model.tables.host_bank(vif.cycle, 1'b1);
@@ -1682,9 +1659,7 @@ package ptg_throttle_test_pkg;
       if (arm_offset < ShadowHoldCycles) require_held("after PARITY_INJECT was armed");
 
       wait_busy_clear(commit_accept, HoldPollLimit, busy_clear);
-      if (busy_clear < 0 || busy_clear > commit_accept + ShadowHoldCycles + TableAccessLimit + 4)
-        ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the hold ends in cycle %0d",
-                                 busy_clear, commit_accept + ShadowHoldCycles));
+      check_busy_clear(busy_clear, commit_accept + ShadowHoldCycles);
       reg_read(RegParityInject, inject);
       if (inject[4:0] != 5'(TableInstrumentConfig))
         ptg_log::error($sformatf("PARITY_INJECT reads 0x%08h, table %0d was written", inject,
@@ -1788,9 +1763,7 @@ package ptg_throttle_test_pkg;
           write_accept;
       $display("COMMIT %0d, write %0d, last COMMIT %0d, TABLE_BUSY read clear in %0d",
                commit_accept, write_accept, last_commit, busy_clear);
-      if (busy_clear < 0 || busy_clear > hold_end + TableAccessLimit + 4)
-        ptg_log::error($sformatf("TABLE_BUSY read clear first in cycle %0d, the hold ends in cycle %0d",
-                                 busy_clear, hold_end));
+      check_busy_clear(busy_clear, hold_end);
 
       // the entry lands in the shadow bank of the last COMMIT
       entry[model.tables.host_bank(vif.cycle, 1'b0)] = {staged[1], staged[0]};
@@ -1814,8 +1787,8 @@ package ptg_throttle_test_pkg;
         limits[i] = 32'(rng.range(100, 900));
       end
 
-      status_at_hold_edge(ShadowHoldCycles);
-      status_at_hold_edge(ShadowHoldCycles + 1);
+      status_after_commits(0, ShadowHoldCycles);
+      status_after_commits(0, ShadowHoldCycles + 1);
       write_at_hold_edge(instruments[0], other, ShadowHoldCycles, 0, limits[0]);
       write_at_hold_edge(instruments[1], other, ShadowHoldCycles + 1, 0, limits[1]);
       write_at_hold_edge(instruments[2], other, 1, ShadowHoldCycles, limits[2]);
