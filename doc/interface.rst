@@ -158,9 +158,10 @@ Parameters
      - Book-index buckets per half, eight ways each, a power of two from 2 to 8,192.
 
 With a feature parameter at 0 its logic is absent, its registers read as zero and ignore writes,
-and its port stays idle (``tvalid`` low). The check it performs always passes. The host tables are
-the same in every build, so with ``MASS_CANCEL_EN`` = 0 the cancel images (table 3) can still be
-written, committed and read back, although nothing uses them.
+and its port stays idle (``tvalid`` low). The check it performs always passes. With ``AUDIT_EN`` = 0
+the audit conditions of flow control always hold and generated cancels have no audit record. The
+host tables are the same in every build, so with ``MASS_CANCEL_EN`` = 0 the cancel images
+(table 3) can still be written, committed and read back, although nothing uses them.
 
 Order ingress
 -------------
@@ -178,7 +179,7 @@ Flow control
 ``tlast`` is transferred, so the gate never stalls a message it has started. Between messages,
 ``s_order_tready`` is high in a cycle exactly when all of the following hold:
 
-* the init sweep has finished (``STATUS.INIT_DONE``),
+* the init sweep after reset has finished (``STATUS.INIT_DONE``, see Reset and init),
 * at least 6 cycles have passed since the previous first beat (c0 + 6 or later),
 * the egress FIFO was empty at the end of the previous cycle, so no released beat was waiting
   beyond its 32-cycle time,
@@ -207,7 +208,7 @@ count is 0), and none of its beats leaves on the egress.
 
 After a fault the gate keeps ``s_order_tready`` high and discards beats until ``tlast``. The next
 message may start after that ``tlast`` once the flow-control conditions hold. A faulted message
-still has a verdict at c27 and a commit cycle at c25.
+still has a commit cycle at c25 and a verdict at c27.
 
 Timing
 ~~~~~~
@@ -222,8 +223,9 @@ arrived. ``m_egress_tvalid`` never falls before the beat is taken.
 Order pipeline
 --------------
 
-The verdict of an order-side message is fixed in c27. The cycles below are the ones that
-verification depends on.
+A fixed pipeline decides the verdict of every order-side message in c27, while the message waits
+in the hold line. The table gives the cycles, counted from the message's first beat, in which the
+pipeline samples its inputs and fixes its results.
 
 .. list-table::
    :header-rows: 1
@@ -237,18 +239,19 @@ verification depends on.
    * - c14
      - keys ready, kill of the message's account looked up as it stood at c0
    * - c15
-     - reference-price entry read (see K_ref)
+     - instrument config, account config and reference-price entries read (see K_ref under
+       Reference prices)
    * - c24
-     - stateless pass bits registered, framing result known
+     - results of the checks that read no state registered, framing result known
    * - c25
-     - commit cycle (C0), c26 C1
+     - commit cycle (see State and commit order)
    * - c27
      - verdict
    * - c32
      - first beat presented on the egress
 
-The active bank sampled at c0 selects the templates, session config, cancel image, instrument config
-and account config used for the message.
+The active bank sampled at c0 selects the templates, session config, instrument config and account
+config entries used for the message. Order-side messages do not read the cancel images.
 
 Templates and extraction
 ------------------------
@@ -449,7 +452,8 @@ like a new order with its new quantity and price, plus the book checks.
      - a new order whose two index buckets are both full, or no free order slot
    * - 21
      - ``POSITION_FULL``
-     - a new order for a pair that is not in the position table and whose bucket holds eight pairs
+     - a new order for an (account, instrument) pair that is not in the position table and whose
+       bucket holds eight pairs
    * - 22
      - ``SHORT_SELL``
      - a sell (not short sell) whose quantity increase exceeds net position - open sell quantity of
@@ -477,46 +481,53 @@ Parity
 ~~~~~~
 
 Every table entry carries even parity over its data bits, computed on write and checked on every
-read. An order-side message uses its session config entry, and a message without a framing fault
-also uses its matched template and, for a new order or replace, the account config entry when ``ACCOUNT`` is
-present and in range, and the instrument config entry and the instrument's reference-price entry
-when ``INSTRUMENT`` is present and in range, plus the state entries it reads. A matched new order,
+read. An order-side message uses its session config entry. A message without a framing fault also
+uses its matched template and, for a new order or replace, the account config entry when
+``ACCOUNT`` is present and in range, the instrument config entry and the instrument's
+reference-price entry when ``INSTRUMENT`` is present and in range, and the state entries it reads,
+as follows. A matched new order,
 cancel or replace with ``CLORDID`` present reads every way of both of its book-index buckets and,
 when its key is found, that order's order-store entry. A new order or replace whose account and
 instrument are present and in range also reads every way of its pair's position bucket and its
 account's exposure entry. A matched new order or replace also reads its session's throttle entry
 and, when ``ACCOUNT`` is present and in range, its account's throttle entry. A parity error in any
-entry it uses rejects it with ``PARITY`` unless a lower code applies. Because the data of an entry is kept as written and only its parity is wrong,
-the other checks still see the stored data.
+entry it uses rejects it with ``PARITY`` unless a lower code applies. Because the data of an entry
+is kept as written and only its parity is wrong, the other checks still see the stored data.
 
 Every parity event is counted in ``PARITY_COUNT``. A parity event is one order-side message or
 report with at least one bad entry in use, or one host read of a bad entry. The first event after
-``PARITY_LOG`` was cleared is logged with its table and index (for a message, the bad entry with
-the lowest table number) and sets ``IRQ_STATUS.PARITY``. An event that meets the write that clears
-the log is logged after the clear, so the clear never drops an event that software could not have
-read.
+``PARITY_LOG`` was cleared is logged with its table and index (for a message or report, the bad
+entry with the lowest table number and, within that table, the lowest index) and sets
+``IRQ_STATUS.PARITY``. An event that meets the write that clears the log is logged after the clear,
+so the clear never drops an event that software could not have read.
 
 A valid report reads both book-index buckets of its key and, when the key is found, the order's
 order-store entry. When the report then applies to that order (it is not counted in
 ``REPORTS_UNKNOWN``), it also uses the order's exposure entry and every way of its pair's position
 bucket, and a fill with ``RATIO_EN`` also uses the account config entry (in the bank active at the
-report's first beat) and the account throttle entry of the order's account. A report with a parity error in an entry it uses is not applied and is counted in
-``REPORTS_INVALID`` (and, having extracted without a fault, in ``REPORTS_BY_KIND``), never in
-``REPORTS_UNKNOWN``. A bad book-index way or order-store entry sets the global kill, because the
-order's account cannot be trusted, and a bad exposure, position, account config or account
-throttle entry sets the kill of the order's account. The kill takes effect as if written through ``KILL_CONTROL`` 2 cycles after the
-report's commit. The scope lists are not read by messages or reports. A parity error found while
-they are updated or read by the mass-cancel walker is a parity event of its own, logged as table
-13, and it marks the lists untrusted until reset, so that every later mass-cancel pass uses the scan of the order store. The
-free list carries parity as well. A bad free-list entry is dropped, so its slot is lost until
-reset, and is a parity event logged as table 14 with index 0. The mass-cancel walker checks every
+report's first beat) and the account throttle entry of the order's account. A report with a
+parity error in one of these entries is not applied and is counted in ``REPORTS_INVALID`` and in
+``REPORTS_BY_KIND`` (it extracted without a fault), never in ``REPORTS_UNKNOWN``. A bad book-index
+way or order-store entry sets the global kill, because the order's account cannot be trusted, and a
+bad exposure, position, account config or account throttle entry sets the kill of the order's
+account. The kill takes effect as if written through ``KILL_CONTROL`` 2 cycles after the report's
+commit. Like an order-side message, a report uses its session config entry and, without a
+framing fault, its matched template (both in the bank active at its first beat). A parity error in
+either is a parity event and makes the report invalid (see Reports), so it reads no state and
+raises no kill.
+
+The scope lists are not read by messages or reports. A parity error found while they are updated or
+read by the mass-cancel walker is a parity event of its own, logged as table 13, and it marks the
+lists untrusted until reset, so that every later mass-cancel pass uses the scan of the order store.
+The free list carries parity as well. A bad free-list entry is dropped, so its slot is lost until
+reset, and is a parity event logged as table 14 with index 0. The walker checks the parity of every
 order-store entry and every word of its record of cancelled slots that it reads. A bad order-store
 entry is a parity event logged as table 9 with the slot as index, and a bad word of the record is
-one logged as table 15 with the word number as index (see Kill and mass cancel for what the pass
-does with them). List, free-list and walker events can only come from a faulty RAM, and their
-cycle is not specified.
+one logged as table 15 with the word number (slot div 64) as index (see Kill and mass cancel for
+what the pass does with them). List, free-list and walker events can only come from a faulty RAM,
+and their cycle is not specified.
 
-Every event is counted. When several events arise in one cycle, the one logged is chosen in this
+When several events arise in one cycle, all are counted and the one logged is chosen in this
 order: an order-side message, a report, the scope lists or the walker, the free list, the build of
 a generated cancel, a host read.
 
@@ -526,10 +537,11 @@ Reference prices
 The reference-price port writes one entry per transfer (``VALID`` set, price as given). It is
 ready in every cycle after the init sweep except the cycle in which an order reads the table
 (c15 of each message whose window matched a new-order or replace template, whatever its later
-framing result) and cycles in which a host table access uses the table. A host write to the table takes
-effect in some cycle between the write of ``TABLE_CONTROL`` and the end of ``TABLE_BUSY``, so an
-order whose c0 + 14 falls in that interval may see either value. An update transferred in cycle u is seen by an order with first beat in c0
-exactly when u <= c0 + K_ref, with **K_ref = 14**. A host write and a stream update of the same
+framing result) and cycles in which a host table access uses the table. An update transferred in
+cycle u is seen by an order with first beat in c0 exactly when u <= c0 + K_ref, with
+**K_ref = 14**. A host write to the table takes effect in some cycle between the write of
+``TABLE_CONTROL`` and the end of ``TABLE_BUSY``, so an order whose c0 + 14 falls in that interval
+may see either value. A host write and a stream update of the same
 entry take effect in the order of their cycles. An update for an instrument at or above
 ``NUM_INSTRUMENTS`` is accepted and discarded.
 
@@ -642,16 +654,22 @@ a report's first beat to its ``tlast``. Between reports it is high once the init
 and at least 6 cycles have passed since the previous first beat, and it never waits for the egress
 or for the notice and audit streams. A report's timeline starts from the cycle r_end in which its
 ``tlast`` is transferred. Reports are scheduled in arrival order at r_sched = max(r_end, r_sched of
-the previous report + 6), so at most one report enters the extractor every six cycles. A framing
-fault, truncation, length fault, missing template match, parity error or field error makes the
-report invalid (a report uses the bank that was active in the cycle of its first beat).
-``SESSION.ENABLE`` does not apply to reports.
+the previous report + 6), so at most one report enters the extractor every six cycles.
+
+A report uses the templates and the session config entry of its ``tuser`` in the bank that was
+active in the cycle of its first beat, and is matched and extracted by the rules of Templates and
+extraction. It extracts with a fault, and is invalid, when it has a framing fault (the faults of
+Framing faults other than a gap), no matching template, a truncated field, a length fault (the
+rules of Truncation and length), a parity error in its matched template or its session config
+entry, or a field error (a missing ``CLORDID``, or a fill without a valid ``QUANTITY``, see
+Required fields). The session config ``ENABLE`` does not apply to reports. An invalid report reads
+no state and changes nothing.
 
 Three counters follow a report. ``REPORTS_BY_KIND`` counts every report that extracts without a
-fault, by kind. ``REPORTS_INVALID`` counts every report that does not, and every report that is
-not applied because an entry it uses has a parity error. ``REPORTS_UNKNOWN`` counts every
-report that extracts without a fault but finds no order to apply to (see the open-order book).
-An invalid report reads no state and changes nothing.
+fault, by kind. ``REPORTS_INVALID`` counts every report that extracts with a fault, and every
+report that is not applied because a state entry it uses has a parity error (see Parity).
+``REPORTS_UNKNOWN`` counts every report that extracts without a fault but finds no order to apply
+to (see Open-order book).
 
 State and commit order
 ----------------------
@@ -675,13 +693,13 @@ just before it. The state changes of a rejected order-side message, an invalid r
 with a parity error are discarded.
 
 Reports are expected to answer messages that have left the egress. A report is applied as specified
-below when the new order that inserted its key committed at least 32 cycles before the report, and,
-for a fill, when no replace ack of its order committed less than 32 cycles after the replace that it
-acknowledged. Otherwise the gate either applies the report as specified or counts it in
-``REPORTS_UNKNOWN`` without effect. No exchange can produce these cases, because an order-side
-message leaves the egress 7 cycles after its commit and a report that answers it commits at least
-T_R cycles after its ``tlast``, which comes after that departure. A fill for an order whose replace
-has committed but is not yet acknowledged is an ordinary case and is applied as specified.
+under Open-order book when the new order that inserted its key committed at least 32 cycles before
+the report, and, for a fill, when no replace ack of its order committed less than 32 cycles after
+the replace that it acknowledged. Otherwise the gate either applies the report as specified or
+counts it in ``REPORTS_UNKNOWN`` without effect. No exchange can produce these cases, because an
+order-side message leaves the egress 7 cycles after its commit and a report that answers it commits
+at least T_R cycles after its ``tlast``, which comes after that departure. A fill for an order whose
+replace has committed but is not yet acknowledged is an ordinary case and is applied as specified.
 
 Open-order book
 ~~~~~~~~~~~~~~~
@@ -782,19 +800,18 @@ A new order for a pair that is not in the table allocates the lowest-numbered em
 pair's bucket, with zero net position. It fails with ``POSITION_FULL`` when all eight ways hold
 other pairs. An entry is freed in a commit that ends one of its orders and leaves its live count and
 its net position both at zero, and a freed way reads as zero. The live count is kept modulo 2^16, so
-it reads as zero while all 65,536 orders of a full book are on one pair. A report whose pair is not in the table changes the book and the exposure and leaves the
-position table unchanged.
+it reads as zero while all 65,536 orders of a full book are on one pair. A report whose pair is not
+in the table changes the book and the exposure and leaves the position table unchanged.
 
 Let the increase be the new reservation minus the old one, for quantity and for notional, of the
-order-side message (for a new order the quantity and notional of the message, for a replace
-max(0, new quantity - open quantity) and max(0, new notional - open notional)). A new order or
-replace fails with ``EXPOSURE`` when, for quantity or for notional, its increase is above zero and
-the side's open value plus the increase is above the side's ``OPEN_QUANTITY_LIMIT`` or
+order-side message (for a new order the quantity and notional of the message, for a replace max(0,
+new quantity - open quantity) and max(0, new notional - open notional)). A new order or replace
+fails with ``EXPOSURE`` when, for quantity or for notional, its increase is above zero and the
+side's open value plus the increase is above the side's ``OPEN_QUANTITY_LIMIT`` or
 ``OPEN_NOTIONAL_LIMIT``. The sum is compared exactly, without wrapping. A limit of zero therefore
-allows no open orders on that side. A sell (not
-a short sell) fails with ``SHORT_SELL`` when its quantity increase is above zero and above the
-pair's net position minus its open sell quantity, compared as signed numbers, with a pair that is
-not in the table counting as zero.
+allows no open orders on that side. A sell (not a short sell) fails with ``SHORT_SELL`` when its
+quantity increase is above zero and above the pair's net position minus its open sell quantity,
+compared as signed numbers, with a pair that is not in the table counting as zero.
 
 Throttles
 ~~~~~~~~~
@@ -817,20 +834,18 @@ when the credits in effect are zero. A released message stores its window w, the
 minus one and sets ``RATIO_VALID``. A window that differs counts as new in either direction, so a
 change of ``WINDOW_SHIFT`` starts a new window at the next message.
 
-A fill report that applies to its order (see Reports) adds credits to the account of the order when
-``RATIO_EN`` is set and the account's ``RATIO_ENABLE`` is set in the bank active at the report's
-first beat. With w = t >> ``WINDOW_SHIFT``, where t is the ``time_ns`` sampled at the report's first
-beat, the new credits are ``BASE_ALLOWANCE`` + ``FILL_RATIO`` when ``RATIO_VALID`` is clear or w is
-above the stored window, and the stored credits + ``FILL_RATIO`` otherwise, saturating at
-2^32 - 1. The fill stores the larger of w and the stored window and sets ``RATIO_VALID``, so a fill
-timed in an earlier window than the last message adds its credits to the current window.
+A fill report that applies to its order (see Open-order book) adds credits to the account of the
+order when ``RATIO_EN`` is set and the account's ``RATIO_ENABLE`` is set in the bank active at the
+report's first beat. With w = t >> ``WINDOW_SHIFT``, where t is the ``time_ns`` sampled at the
+report's first beat, the new credits are ``BASE_ALLOWANCE`` + ``FILL_RATIO`` when ``RATIO_VALID`` is
+clear or w is above the stored window, and the stored credits + ``FILL_RATIO`` otherwise, saturating
+at 2^32 - 1. The fill stores the larger of w and the stored window and sets ``RATIO_VALID``, so a
+fill timed in an earlier window than the last message adds its credits to the current window.
 
 Throttle state changes only for a released new order or replace and for an applied fill. The state
 of a message that is rejected for any reason, including a throttle of another bucket, is left
-unchanged. Cancels neither use nor change throttle state. Throttle state follows the commit order
-like the other state tables, so a message sees the changes of every message and fill committed
-before it. With ``RATIO_EN`` = 0 the ratio check always passes and the window, credit and
-``RATIO_VALID`` fields of table 10 read as zero.
+unchanged. Cancels neither use nor change throttle state. With ``RATIO_EN`` = 0 the ratio check
+always passes and the window, credit and ``RATIO_VALID`` fields of table 10 read as zero.
 
 A parity error in a throttle entry is repaired by a host write of the entry (tables 10 and 11).
 Until then the session or account rejects new orders and replaces with ``PARITY`` and drops its
@@ -840,26 +855,27 @@ Kill and mass cancel
 --------------------
 
 A kill sets or clears the global kill, a session's kill or an account's kill through
-``KILL_CONTROL``. A kill written in cycle w applies to every message whose first beat is in c0 >= w
-+ 4 and to none before. A killed scope rejects new orders and replaces with ``KILLED``. It does not
-stop cancels or reports. A ``KILL_CONTROL`` write for a session or account beyond the table, or with scope 3, has no
-effect. ``KILL_STATUS``, ``SESSION_KILL_LO``, ``SESSION_KILL_HI`` and ``ACCOUNT_KILL_STATE`` show
-the kill state that a message with its first beat in the cycle of the read would use, so a write
-shows from w + 4. ``IRQ_STATUS.KILL`` is set when a write or a report changes a kill bit. When a write and a
-kill raised by a report take effect in the same cycle, the write is applied first and the raise
-last. Each is a change of its own, so a clear and a raise of the same set bit in one cycle leave
-the bit set and still set ``IRQ_STATUS.KILL``.
+``KILL_CONTROL``. A kill written in cycle w applies to every message whose first beat is in
+c0 >= w + 4 and to none before. A killed scope rejects new orders and replaces with ``KILLED``. It
+does not stop cancels or reports. A ``KILL_CONTROL`` write for a session or account beyond the
+table, or with scope 3, has no effect. ``KILL_STATUS``, ``SESSION_KILL_LO``, ``SESSION_KILL_HI`` and
+``ACCOUNT_KILL_STATE`` show the kill state that a message with its first beat in the cycle of the
+read would use, so a write shows from w + 4. ``IRQ_STATUS.KILL`` is set when a write or a report
+changes a kill bit. When a write and a kill raised by a report take effect in the same cycle, the
+write is applied first and the raise last. Each is a change of its own, so a clear and a raise of
+the same set bit in one cycle leave the bit set and still set ``IRQ_STATUS.KILL``.
 
-A kill write with ``MASS_CANCEL`` set asks for a pass over its scope. The kill bits take effect at
-once, and the request waits until the messages that the kill does not cover have gone. Every
-``KILL_CONTROL`` write that takes effect and sets a kill or has ``MASS_CANCEL`` set, and every kill
-raised by a report, takes a place in a request queue of 32 places, in the order of their cycles. A
-write and a raise of the same cycle share one place. A request of cycle w is due in cycle r when r
->= w + 36 and every order-side message with c0 <= w + 3 was drained before r. The queue releases its
-oldest request in the first cycle in which that request is due and releases at most one request per
-cycle, so a request is released in cycle max(r, p + 1), where r is the first cycle in which it is
-due and p is the release cycle of the request ahead of it. The release never depends on later
-writes, and it comes at most 31 cycles after the request is due.
+A kill write with ``MASS_CANCEL`` set also asks for a mass-cancel pass over its scope, which
+generates a cancel for the killed live orders of the scope (see below). The kill bits take effect by
+the rule above, without waiting for the pass, and the request for the pass waits until the messages
+that the kill does not cover have gone. Every ``KILL_CONTROL`` write that takes effect and sets a
+kill or has ``MASS_CANCEL`` set, and every kill raised by a report, takes a place in a request queue
+of 32 places, in the order of their cycles. A write and a raise of the same cycle share one place. A
+request of cycle w is due in cycle r when r >= w + 36 and every order-side message with c0 <= w + 3
+was drained before r. The queue releases its oldest request in the first cycle in which that request
+is due and releases at most one request per cycle, so a request is released in cycle max(r, p + 1),
+where r is the first cycle in which it is due and p is the release cycle of the request ahead of it.
+The release never depends on later writes, and it comes at most 31 cycles after the request is due.
 
 The drain follows the messages in order. Message m is drained in cycle
 d(m) = max(e(m), d(m - 1)) + 1, where d(m - 1) is the drain cycle of the message before it and e(m)
@@ -873,19 +889,19 @@ after cycle w + 3, and it then joins the overflow set instead. The overflow set 
 whole in the first cycle in which its newest request is due, so while the queue is full every
 further request delays the release of the overflow requests before it. A released overflow set is
 empty again, and the next request that finds the queue full starts a new one. With one write every
-second cycle and no raises, the queue fills only when a request is released 67 or more cycles after
-its write.
+second cycle and no raises, a request joins the overflow set only when the request written 64
+cycles before it is released 68 or more cycles after its write.
 
-Each scope has one pending-pass bit, which a released request with ``MASS_CANCEL`` sets. A pass ends
-in the cycle before ``IRQ_STATUS.PASS_DONE`` is set. The walker is free from reset and from the
-cycle after a pass ends. In every cycle s in which the walker is free and has not yet chosen a pass,
-it chooses the first scope, in the order global, sessions by number, accounts by number, whose
-pending bit was set by a release in cycle s - 2 or earlier. A global or session pass is taken in
-cycle s + 1 and an account pass in cycle s + 3. A pass taken in cycle t serves every request of its
-scope released in cycle t or earlier and clears the scope's pending bit. A request of that scope
-released after t sets the bit again, so the scope gets a second pass only for a request released
-after its first pass was taken. Requests of one scope released before the pass is taken never cause
-a second pass.
+Passes run one at a time in the mass-cancel walker. Each scope has one pending-pass bit, which a
+released request with ``MASS_CANCEL`` sets. A pass ends in the cycle before ``IRQ_STATUS.PASS_DONE``
+is set. The walker is free from reset and from the cycle after a pass ends. In every cycle s in
+which the walker is free and has not yet chosen a pass, it chooses the first scope, in the order
+global, sessions by number, accounts by number, whose pending bit was set by a release in cycle s -
+2 or earlier. A global or session pass is taken in cycle s + 1 and an account pass in cycle s + 3. A
+pass taken in cycle t serves every request of its scope released in cycle t or earlier and clears
+the scope's pending bit. A request of that scope released after t sets the bit again, so the scope
+gets a second pass only for a request released after its first pass was taken. Requests of one scope
+released before the pass is taken never cause a second pass.
 
 A pass follows the scope's list of live orders (a global pass follows every session list in turn).
 For every order whose session, account or the global kill is set at its visit, it builds a cancel.
@@ -902,28 +918,31 @@ and a clear counts at once. An order that a kill covers at a visit therefore sta
 cycle w + 3 of that write and has left the egress, so a cancel never leaves ahead of the order it
 cancels.
 
-A cancel consists of the bytes of the cancel image of the session's ``LAYOUT`` up to its
-``LENGTH``, with every present field of the image's cancel template overwritten by the order's
-value (``CLORDID``, ``ACCOUNT``, ``INSTRUMENT``, ``SIDE`` as the template's side code,
-``QUANTITY`` as the open quantity, ``PRICE`` as the price in ticks and ``LENGTH`` as the image
-length). A present ``LOCATE`` field keeps the image bytes. Cancel k of a pass (k from 0) is due at
-the pass start + 8k, where the pass start is the cycle in which the pass builds its first cancel. A
-due cancel takes the next message boundary on the egress ahead of released messages, and overdue
-cancels leave back to back, so the pass emits one cancel every 8 cycles while in-scope orders remain.
-Exposure is released only by the exchange's cancel confirm.
+A cancel consists of the bytes of the cancel image of the order's session ``LAYOUT`` up to its
+``LENGTH``, with every present field of the image's cancel template overwritten by the order's value
+(``CLORDID``, ``ACCOUNT``, ``INSTRUMENT``, ``SIDE`` as the template's side code, ``QUANTITY`` as the
+open quantity, ``PRICE`` as the price in ticks and ``LENGTH`` as the cancel's byte count). A
+``LENGTH`` of 0 or above 64 in the image gives a cancel of 64 bytes. Each field takes the low
+``WIDTH`` + 1 bytes of its value in the order that its ``BE`` gives, where two written fields
+overlap the higher-numbered descriptor wins, and bytes at or past the byte count are not sent. A
+present ``LOCATE`` field is not written and keeps the image bytes. Cancel k of a pass (k from 0) is
+due at the pass start + 8k, where the pass start is the cycle in which the pass builds its first
+cancel. A due cancel takes the next message boundary on the egress ahead of released messages, and
+overdue cancels leave back to back, so the pass emits one cancel every 8 cycles while in-scope
+orders remain. Exposure is released only by the exchange's cancel confirm.
 
 A cancel is built only when its audit record can be written beyond the records that the audit FIFO
 keeps for the order-side messages in the pipeline, so a stalled audit stream holds the pass and
 never costs a verdict record, and a waiting cancel record holds new messages back (see Flow
 control), so the cancels of a pass keep their rate and released messages share the egress and the
-audit stream with them. With 48-byte orders back to back on the other sessions, cancels of 3 beats leave
-5 beats in 8 to released messages and their audit records need 5 of every 8 audit beats, so the
-ingress slows to about one message in 13 cycles while the pass runs. A cancel image of 57 bytes or
-more takes every message boundary, and released messages then wait until the pass ends.
+audit stream with them. With 48-byte orders back to back on the other sessions, cancels of 3 beats
+leave 5 beats in 8 to released messages and their audit records need 5 of every 8 audit beats, so
+the ingress slows to about one message in 13 cycles while the pass runs. A cancel image of 57 bytes
+or more takes every message boundary, and released messages then wait until the pass ends.
 
 A scan after a list parity error visits the live orders of the pass's scope in slot order (every
-live order for a global pass), with the same rule for building a cancel, and skips the orders that
-the pass has already cancelled before the error. An order can be visited
+live order for a global pass), with the same rule for building a cancel, except for the orders
+that the record of cancelled slots (below) shows as cancelled by the pass. An order can be visited
 by more than one pass, for example by a global pass and then by a pass of its account before the
 exchange has confirmed the first cancel, and each visit that finds its kill set builds a cancel. The
 exchange answers the later ones with cancel rejects. The cancel image, the cancel template and the
@@ -933,49 +952,51 @@ stored data. Note that the ``PRICE`` field is not scaled back to wire units and 
 price of a pending replace, so it is the wire price only when the cancel template's
 ``PRICE_SCALE`` is 1.
 
-The walker checks the parity of every order-store entry and every word of its record of cancelled
-slots that it reads. A pass never builds a cancel from an order-store entry with bad parity. That
-order is skipped, the error is a parity event logged as table 9 with the order's slot as index, and
-the pass goes on with the next order of its list or scan. The record of cancelled slots holds one
-bit per order-store slot, in words of 64 slots (one word when ``NUM_ORDERS`` is below 64), and is
-cleared at every pass start. A list walk records every order it cancels, and a scan after a list
-parity error in the same pass skips the recorded orders, so a pass never cancels an order twice. A
-word is read only while it holds a cancel of the pass. The walk reads a word to record a cancel in
-a word that already holds one, and the scan reads every word that holds one. A word without a
-cancel of the pass counts as empty and is not read, so its parity is not checked. A word read with
-bad parity counts every slot in it as already cancelled, and the error is a parity event logged as
-table 15 with the word number (slot div 64) as index. The scan then skips every order of that word,
-and those that the pass had not cancelled are left for a later pass. The walk itself never reads
-the record to decide a visit. A pass that starts as a scan, because the lists were already
-untrusted, visits every slot once and reads no record.
+A pass never builds a cancel from an order-store entry with bad parity. That order is skipped, the
+error is a parity event (see Parity), and the pass goes on with the next order of its list or scan.
+The record of cancelled slots holds one bit per order-store slot, in words of 64 slots (one word
+when ``NUM_ORDERS`` is below 64), and is cleared at every pass start. A list walk records every
+order it cancels, and a scan after a list parity error in the same pass skips the recorded orders,
+so a pass never cancels an order twice. A word is read only while it holds a cancel of the pass. The
+walk reads a word to record a cancel in a word that already holds one, and the scan reads every word
+that holds one. A word without a cancel of the pass counts as empty and is not read, so its parity
+is not checked. A word read with bad parity counts every slot in it as already cancelled, and the
+error is a parity event (see Parity). The scan then skips every order of that word, and those that
+the pass had not cancelled are left for a later pass. The walk itself never reads the record to
+decide a visit. A pass that starts as a scan, because the lists were already untrusted, visits every
+slot once and reads no record.
 
-``KILL_STATUS`` shows a pass running (pass active) and at least one scope waiting for its pass
-(pass pending). Pass pending reads set from w + 4 at the latest after a write with ``MASS_CANCEL``,
-until the pass of that scope starts. A pass ends when it has visited its last order, and a few of
-its cancels can then still wait for the egress. A pass over a scope without live orders ends
-without a cancel. ``IRQ_STATUS.PASS_DONE`` is set when a pass ends, and ``CANCELS_GENERATED`` counts
-every cancel when it is built. Every generated cancel has an audit record. With
+``KILL_STATUS`` shows a pass running (pass active) and at least one scope waiting for its pass (pass
+pending). Pass pending reads set from w + 4 at the latest after a write with ``MASS_CANCEL``, until
+the pass of that scope starts. A pass ends when it has visited its last order, and a few of its
+cancels can then still wait for the egress. A pass over a scope without live orders ends without a
+cancel. ``IRQ_STATUS.PASS_DONE`` is set when a pass ends, and ``CANCELS_GENERATED`` counts every
+cancel when it is built. With ``AUDIT_EN`` every generated cancel has an audit record. With
 ``MASS_CANCEL_EN`` = 0 the ``MASS_CANCEL`` bit of ``KILL_CONTROL`` is ignored and the kills alone
-take effect, there is no request queue, the pass bits and ``CANCELS_GENERATED`` read as zero, and ``PASS_DONE`` never sets.
+take effect, there is no request queue, the pass bits and ``CANCELS_GENERATED`` read as zero, and
+``PASS_DONE`` never sets.
 
 Control
 -------
 
-Host writes to templates, session config, cancel images, instrument config and account config go to
-the shadow bank. A write of ``COMMIT`` in cycle w flips the active bank for every message whose
-first beat is in c0 >= w + 4, and for no message before. Software brings the new shadow bank up to
-date itself.
+The templates, session config, cancel images, instrument config and account config (tables 0 to 5)
+are banked: each has two banks, the active bank, which messages, reports and generated cancels
+read, and the shadow bank, which host writes go to. A write of ``COMMIT`` in cycle w flips the
+active bank for every message whose first beat is in c0 >= w + 4, and for no message before. A
+report uses the bank active in the cycle of its first beat, and a generated cancel the bank active
+when it is built. ``STATUS.ACTIVE_BANK`` shows the bank that a message starting in the cycle of the
+read would use, so it changes in w + 4. Software brings the new shadow bank up to date itself.
 
 Shadow hold
 ~~~~~~~~~~~
 
-After a commit, host writes to banked tables wait until the old bank is no longer read
-(``STATUS.SHADOW_HOLD``). The hold lasts until every order-side message that sampled the old bank
-has read its tables, which takes 24 cycles, and until every report whose first beat came before
-w + 4 (and which so uses the old bank) has reached its ready cycle r_sched + T_R. By then the report
-has read its template, its session entry and, for a fill, its account config entry. A read of
-``STATUS`` in cycle r shows ``SHADOW_HOLD`` set when, for a commit in some cycle w, r >= w + 1 and
-either r <= w + 24 or r <= r_sched + T_R - 1 of a report whose first beat came before w + 4.
+After a ``COMMIT`` written in cycle w, host writes to banked tables wait until the old bank is no
+longer read (``STATUS.SHADOW_HOLD``). The hold lasts until every order-side message that sampled the
+old bank has read its tables, which takes 24 cycles, and until every report whose first beat came
+before w + 4 (and which so uses the old bank) has reached its ready cycle r_sched + T_R. By then the
+report has read its template, its session entry and, for a fill, its account config entry. A read of
+``STATUS`` in cycle r shows ``SHADOW_HOLD`` set when, for a ``COMMIT`` in some cycle w, r >= w + 1
+and either r <= w + 24 or r <= r_sched + T_R - 1 of a report whose first beat came before w + 4.
 
 The report part of the hold has no time limit. Reports may have gaps of any length, so a report
 that started before w + 4 and is still in progress keeps the hold until its ``tlast`` arrives and
@@ -984,10 +1005,8 @@ report is neither cut short nor dropped. It is applied, or counted as invalid, w
 the bank that was active at its first beat, so it never sees a mix of old and new entries.
 
 A banked write that meets the hold is accepted with ``OKAY`` and waits with ``STATUS.TABLE_BUSY``
-set. It takes its entry from the staging window and its index from ``TABLE_INDEX`` in the cycle its
-``TABLE_CONTROL`` write is accepted, so later writes of ``DATA`` and ``TABLE_INDEX`` do not change
-it. Once the hold has ended it lands in the bank that is then the shadow bank, and
-``TABLE_BUSY`` clears within 64 cycles of the end of the hold. Nothing else waits for the hold:
+set, with the entry and index that it took at its ``TABLE_CONTROL`` write (see Table access).
+Nothing else waits for the hold:
 
 * Register reads and writes, ``KILL_CONTROL`` writes and ``COUNTER_CLEAR`` take effect as at any
   other time.
@@ -995,9 +1014,34 @@ it. Once the hold has ended it lands in the bank that is then the shadow bank, a
   banks (reference prices and the state tables) complete in their usual time. A state-table write
   still commits at w + T_H.
 * A further ``COMMIT`` flips the bank at its own w + 4. It starts a new hold by the same rules, so
-  the hold then lasts until the later of the two ends. A report in progress at that commit keeps
-  the bank of its first beat, and a banked write that is held in the cycle of that ``COMMIT``
-  write lands in the shadow bank after the second flip.
+  the hold then lasts until the later of the two ends. A report in progress at that ``COMMIT`` keeps
+  the bank of its first beat. A banked write that is busy at that ``COMMIT`` follows the rule
+  below.
+
+Every banked write, held or not, is released in one cycle h: the first cycle after its
+``TABLE_CONTROL`` write in which a read of ``STATUS`` would show ``SHADOW_HOLD`` clear (the cycle
+right after the write when no hold is running). In cycle h the write takes the bank that is the
+shadow bank in h, and it takes the parity injection when ``PARITY_INJECT`` has ``ARM`` set for its
+table in h. No write accepted in h or later changes either choice, and ``TABLE_BUSY`` clears within
+64 cycles of h. Therefore:
+
+* An ``ARM`` for its table that ``PARITY_INJECT`` holds in h applies to the write, also when it was
+  written while the write was held, and ``ARM`` then clears. An ``ARM`` written in h or later does
+  not apply to it and stays for the next stored write to its table, and a ``PARITY_INJECT`` write
+  accepted in h itself is kept as written, whatever the held write took.
+* A ``COMMIT`` written after the ``TABLE_CONTROL`` write and before h, while the write is held,
+  starts a new hold, and the write waits for that hold as well. It then lands in the shadow bank
+  after that ``COMMIT``'s flip, the bank that this ``COMMIT`` does not make active.
+* A ``COMMIT`` written in h or later neither holds the write again nor moves it. The write is in the
+  bank that this ``COMMIT`` makes active, and it has landed before any message, report or generated
+  cancel that uses that bank reads the entry, even when ``TABLE_BUSY`` is still set at the flip.
+
+Either way the write lands whole in one bank. The end of the hold depends on the reports in
+progress, so software cannot always tell in which of the two cases a ``COMMIT`` falls. A read of
+``STATUS`` after the ``TABLE_CONTROL`` write that shows ``SHADOW_HOLD`` clear shows that h is at or
+before the cycle of the read, so a ``COMMIT`` written after that read makes the write active.
+Software that must know the bank of a banked write waits for ``TABLE_BUSY`` to clear before it
+writes ``COMMIT``.
 
 Only one table access runs at a time, so while a banked write waits every other table command
 answers ``SLVERR`` and has no effect (see Table access). Software that may need table access during
@@ -1023,12 +1067,13 @@ The AXI4-Lite slave accepts a write when both ``awvalid`` and ``wvalid`` are hig
 response is waiting, raising ``awready`` and ``wready`` together for one cycle. That cycle is the
 write cycle w. ``bvalid`` follows in the next cycle and holds until ``bready``. A read is accepted
 when ``arvalid`` is high and no read response is waiting, and ``rvalid`` follows in the next cycle.
-Address bits 1 and 0 are ignored. A write and a read can
-be accepted in the same cycle, and they do not order against each other. A read of an unmapped
-address returns 0 with ``SLVERR``. A write to an unmapped or read-only address, a write with
-``wstrb`` other than ``4'hF``, a table command while a table access is busy, with an unknown table
-or an index out of range, or before the init sweep ends, has no effect and answers ``SLVERR``.
-``awprot`` and ``arprot`` are ignored.
+Address bits 1 and 0 are ignored. A write and a read can be accepted in the same cycle. A read
+returns the state of the cycle in which it is accepted, and a write takes effect at the end of its
+cycle w, so a read accepted in w returns the value from before the write, even for the same
+register. A read of an unmapped address returns 0 with ``SLVERR``. A write to an unmapped or
+read-only address, a write with ``wstrb`` other than ``4'hF``, a table command while a table access
+is busy, with an unknown table or an index out of range, or before the init sweep ends, has no
+effect and answers ``SLVERR``. ``awprot`` and ``arprot`` are ignored.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1054,7 +1099,8 @@ or an index out of range, or before the init sweep ends, has no effect and answe
    * - 0x010
      - ``CONTROL``
      - WO
-     - [0] ``COUNTER_CLEAR``, writing 1 clears every counter, reads 0
+     - [0] ``COUNTER_CLEAR``, writing 1 clears ``PARITY_COUNT`` and every counter at 0x100 to
+       0x1FF, reads 0
    * - 0x014
      - ``STATUS``
      - RO
@@ -1083,8 +1129,9 @@ or an index out of range, or before the init sweep ends, has no effect and answe
    * - 0x038
      - ``PARITY_INJECT``
      - RW
-     - [4:0] table, [8] ``ARM``. The next host write to that table stores inverted parity, then
-       ``ARM`` clears.
+     - [4:0] table, [8] ``ARM``. The next host write to that table that is stored (not answered
+       with ``SLVERR``) stores inverted parity, then ``ARM`` clears. For a held banked write see
+       Shadow hold.
    * - 0x040
      - ``TABLE_CONTROL``
      - WO
@@ -1142,25 +1189,34 @@ or an index out of range, or before the init sweep ends, has no effect and answe
    * - 0x214
      - ``ACCOUNT_KILL_STATE``
      - RO
-     - [0] kill bit of that account
+     - [0] kill bit of that account, 0 for an account at or above ``NUM_ACCOUNTS``
 
 Reset clears every register other than ``ID``, ``VERSION`` and ``FEATURES`` to zero, including
 the staging window. Counters are 32 bits and wrap. Reserved bits read as zero and writes to them
-are ignored. A write-only register reads as zero with ``OKAY``. Offsets 0x100 to 0x1FF that are not listed read as
-zero with ``OKAY``, and a write to them answers ``SLVERR``. ``STATUS.ACTIVE_BANK`` shows the bank
-that a message starting in the cycle of the read would use.
+are ignored. A write-only register reads as zero with ``OKAY``. Offsets 0x100 to 0x1FF that are
+not listed read as zero with ``OKAY``, and a write to them answers ``SLVERR``.
+
+A ``COUNTER_CLEAR`` written in cycle w clears the counts, and reads from w + 2 show the cleared
+counts. A message whose verdict is in w or later is counted after the clear, and one whose verdict
+is before w only before it. Reports, parity events and generated cancels are counted some cycles
+after their commit, event or build, a delay that is not specified, so one close to w may be counted
+on either side of the clear.
 
 Table access
 ~~~~~~~~~~~~
 
 A table access copies one entry between the staging window and a table. ``STATUS.TABLE_BUSY`` is
-set from the write of ``TABLE_CONTROL`` until the access completes, which is within 64 cycles for
-every table, plus the rest of a ``SHADOW_HOLD`` for a banked write (see Shadow hold). A read of a banked table reads
-the shadow bank unless ``ACTIVE`` is set, and ``ACTIVE`` is ignored for writes and for tables
-without banks. A ``COMMIT`` written while a banked write is busy and not held may flip the bank
-before or after that write lands, so software waits for ``TABLE_BUSY`` to clear first. A read of an
-entry with a parity error still returns its data and sets ``STATUS.TABLE_PARITY``. Staging bits
-beyond an entry's width are written as zero by a read and ignored by a write.
+set from the cycle after the accepted ``TABLE_CONTROL`` write until the access completes, which is
+within 64 cycles for every table, plus the rest of a ``SHADOW_HOLD`` for a banked write. A read of a
+banked table reads the shadow bank unless ``ACTIVE`` is set, and ``ACTIVE`` is ignored for writes
+and for tables without banks. Which bank a banked write lands in, and which parity injection it
+takes, when a ``COMMIT`` or a ``PARITY_INJECT`` write comes while it is busy, is given under Shadow
+hold. A read of an entry with a parity error still returns its data and sets
+``STATUS.TABLE_PARITY``. An access takes its index from ``TABLE_INDEX``, and a write its entry
+from the staging window, in the cycle of its ``TABLE_CONTROL`` write, so later writes of
+``TABLE_INDEX`` and ``DATA`` do not change the access. A read replaces the
+whole staging window when it completes, so ``DATA`` writes while a read is busy are lost. Staging
+bits beyond an entry's width are written as zero by a read and ignored by a write.
 
 .. list-table:: Tables
    :header-rows: 1
@@ -1346,7 +1402,7 @@ Bit *n* of the staging window is bit n mod 32 of ``DATA``\ (n div 32).
    * - DATA11
      - [15:0] ``BASE_ALLOWANCE``, [31:16] ``FILL_RATIO``
 
-.. list-table:: State entries (read back after every random run)
+.. list-table:: State entries
    :header-rows: 1
 
    * - Table
@@ -1449,9 +1505,7 @@ Bit *n* of the staging window is bit n mod 32 of ``DATA``\ (n div 32).
      - DATA0, DATA1
      - GCRA TAT (ns)
 
-A host read of a throttle table returns the entry as left by every commit before the
-``TABLE_CONTROL`` write, like the other state tables. With ``RATIO_EN`` = 0 a write ignores the
-ratio fields.
+With ``RATIO_EN`` = 0 a write of the account throttle table ignores the ratio fields.
 
 A deleted order's order-store entry has ``LIVE`` and ``ENDED`` clear, and the rest of it is left as
 it was. An empty index way has ``VALID`` clear and the rest of it is left as it was. The links of a
@@ -1461,9 +1515,11 @@ these tables reads as zero.
 Interrupts
 ~~~~~~~~~~
 
-``IRQ_STATUS.PARITY`` is set by the first logged parity event, ``KILL`` by any change of kill state,
-and ``PASS_DONE`` when a mass-cancel pass ends. ``irq`` is high while any bit set in ``IRQ_STATUS``
-is enabled in ``IRQ_MASK``.
+``IRQ_STATUS.PARITY`` is set when a parity event is logged (the first event after ``PARITY_LOG``
+was cleared), ``KILL`` by any change of kill state, and ``PASS_DONE`` when a mass-cancel pass ends.
+A bit stays set until software writes 1 to it. When the write that clears a bit meets an event that
+sets it, the bit stays set. ``irq`` is high while any bit set in ``IRQ_STATUS`` is enabled in
+``IRQ_MASK``.
 
 Appendix: hash rows
 -------------------
@@ -1474,3 +1530,4 @@ the RTL.
 
 .. include:: hash_rows.inc
    :literal:
+   :start-line: 2
