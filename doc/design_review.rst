@@ -1,11 +1,12 @@
 Design Review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked from the
-requirements and the plan alone. Each fault below was shown with a concrete failing case and fixed
-in the plan, and the fix is part of the interface specification. A second review of the plan added
-the cases marked R. The last column names the test or run that covers each case, and every test
-it names is in the CI list.
+The design plan, from which the interface specification was written, was reviewed before design
+work in an independent review that worked from the requirements and the plan alone. Each fault
+below was shown with a concrete failing case and fixed in the plan, and the fix is part of the
+interface specification. A second review of the plan added the cases marked R. In every table the
+last column names the tests and runs that reach the case and says plainly where a named test does
+not reach it. Every test it names is in the test list that CI runs.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +25,8 @@ it names is in the CI list.
      - Credit is decided once before the first beat and TREADY then stays high to TLAST. An
        order-side gap, TUSER change or missing TLAST by the 24th beat is a framing reject known by
        c24. Reports may have gaps and are timed from TLAST.
-     - ``gate_egress_stall`` (a stall at every beat position of 48-byte and 192-byte messages),
+     - ``gate_egress_stall`` (a stall of 1 and of 9 cycles at every beat position of messages of
+       six lengths from 32 to 192 bytes),
        ``gate_framing`` (order gaps and the other framing faults), ``gate_reports`` (reports with
        gaps) and ``gate_random_1`` to ``gate_random_3`` (random egress ready), plus the framer
        unit test.
@@ -58,11 +60,13 @@ it names is in the CI list.
      - Per-session and per-account doubly linked lists of live order slots. A scoped pass follows
        its list, and a global pass follows every session list.
      - ``gate_cancel_rate`` and ``gate_cancel_requests`` (scoped and global passes over thousands
-       of live orders at default sizes), ``gate_cancel_cursor`` (exchange cancel confirms and fills
-       timed 140 to 60 cycles before the cancels of their orders are due, around the walker's
-       visit, every other order cancelled and a deleted order cancelled at most once), the walker
-       unit tests. ``gate_cancel_cursor`` does not itself check that a delete met the cursor. The
-       cover point ``ptg_walk_cover.cursor_order_leaves`` records that case.
+       of live orders at default sizes), ``gate_cancel_cursor`` (a session pass over 600 orders,
+       with a fill or a cancel confirm, in turn, for every twentieth order from the thirtieth,
+       timed 140 to 60 cycles before its cancel is due, around the walker's visit, each order
+       that is not deleted cancelled in the planned order and a deleted one at most once), the
+       walker unit tests. ``gate_cancel_cursor`` does not itself check that a delete met the
+       cursor. The cover point ``ptg_walk_cover.cursor_order_leaves`` records that case, and the
+       Test Plan lists ``gate_cancel_cursor`` among the tests that reach it.
    * - DR5
      - 16,384 four-way buckets overflow from about 6,600 random live keys, and about 20% of orders
        are rejected with BOOK_FULL at 65,536.
@@ -79,8 +83,8 @@ it names is in the CI list.
        price from its prefetch. A replace committing 3 cycles after a fill computes its increase
        from the pre-fill open quantity.
      - high
-     - A fill computes both notionals before C0 and selects one in C1. A replace's increase is
-       formed in the window from forwarded values.
+     - A fill computes both notionals before C0 and selects one in C0, by the price the order
+       then holds. A replace's increase is formed in the window from forwarded values.
      - ``gate_replace_ack_fill`` (replace ack then fill 2 to 8 cycles later, and fill then replace
        2 to 8 cycles later) and ``gate_fill_replace_race`` (fill 2 to 8 cycles before and after a
        replace in flight), each with the order state read back.
@@ -89,7 +93,7 @@ it names is in the CI list.
        released and inserted at 1028, after the walker passed it, or its cancel leaves before it.
      - high
      - A pass starts no earlier than w + 36 and only once every message with c0 <= w + 3 has left
-       the egress.
+       the egress or, rejected, was dropped (T11).
      - ``gate_cancel_window`` (in-scope orders at c0 = w - 26 to w + 6 around the kill write, each
        released one cancelled exactly once after it has left the egress), the kill unit tests
        (every pass offer checked against a model of the start rule) and the walker unit tests.
@@ -146,7 +150,8 @@ it names is in the CI list.
        with mass cancel. A bounded request queue either delays the kill write or drops the request.
      - high
      - One pending-pass bit per global, session and account scope, so a kill write always takes
-       effect at once and no request is lost.
+       effect at once and no request is lost. The request queue that T16 added spills into an
+       overflow set when full, so it loses no request either.
      - ``gate_cancel_requests`` (3,000 account and session kills with mass cancel during a long
        global pass, every pass served in the specified order), the kill selector assertions.
    * - R5
@@ -174,8 +179,8 @@ it names is in the CI list.
 Review of the state-core plan
 -----------------------------
 
-The state-core plan (the state sections of the interface specification and the state-core design
-document) was reviewed in the same way before its RTL was written. The faults below were shown with
+The state-core plan (the state sections of the interface specification and the State Core Design)
+was reviewed in the same way before its RTL was written. The faults below were shown with
 failing cases and fixed in the plan.
 
 .. list-table::
@@ -194,17 +199,23 @@ failing cases and fixed in the plan.
      - high
      - The last correction stage before C0 takes the candidates of an operation 3 cycles earlier
        under that cycle's apply, as C0 does for the one 2 cycles earlier.
-     - Exposure and book unit tests (every distance from 2 to 8 on one account, pair and key),
-       ``gate_report_order_spacing``, ``gate_same_key_spacing``.
+     - Exposure unit test (every distance from 2 to 8 on one account and on one position bucket,
+       and a report and an order on one account 2 cycles apart in both orders),
+       ``gate_report_order_spacing`` (a cancel confirm and a fill 2 to 8 cycles before and after
+       an order on their account and pair), ``gate_same_key_spacing`` (orders on one key 6 and 12
+       cycles apart, and a cancel confirm and a new order on its key 2 to 8 cycles apart in both
+       orders). The book unit test aims reports at keys changed shortly before, but it does not
+       check that every distance from 2 to 8 occurs on one key.
    * - S2
      - 65,536 live orders on one pair take a 16-bit live count to zero while the net position is
        zero, and the pair is freed with every order live.
      - high
      - The live count is kept modulo 2^16 and a pair is freed only in a commit that ends one of its
        orders.
-     - Exposure unit test (freeing only with an ending order), ``gate_live_count_wrap`` (every
-       slot of the book at default sizes on one pair, its live count read back as zero and the
-       pair still held).
+     - ``gate_live_count_wrap`` (every slot of the book at default sizes on one pair, its live
+       count read back as zero and the pair still held). The exposure unit test checks the
+       freeing rule against its model, which frees only with an ending order, but its book is far
+       too small to wrap the live count, so it does not reach this case.
    * - S3
      - An unlink reads a bad link and writes its neighbours with good parity, so a later pass meets
        no error and misses an order in scope.
@@ -217,23 +228,32 @@ failing cases and fixed in the plan.
        its commit, and the report is applied to the old order's account.
      - high
      - The book counts such a report as unknown, as the specification allows for a report that
-       races its own order, and exposure and position assert that the account and pair match.
-     - Book unit test, assertions in the exposure and position checkers.
+       races its own order, and exposure and position assert that the account, pair and side
+       match.
+     - Not reached by any test. ``book_1`` and ``book_2`` reach the related race in which a
+       report that found no order at its prefetch meets an insert of its key, but a count of
+       reports whose key was found at the prefetch and inserted again before their commit, bound
+       into the book testbench for one run of each, found none. No top-level test sends a report
+       behind a delete and a reinsert of its key, so the checker assertions are not exercised by
+       this case.
    * - S5
      - A fill on an order with a pending replace chains a subtract and a compare after the apply
        multiplexer in the book's C0, about 3.9 ns.
      - medium
      - The compare is formed by the sign of a carry-save difference beside the subtract, and the
-       candidate side is computed a cycle earlier, so C0 only selects.
+       candidate side is computed a cycle earlier, so the apply multiplexer in C0 selects between
+       finished results.
      - ``make synth`` and ``make sta`` (no failing endpoint after synthesis, without placement,
-       on the current RTL, see Ortona-PTR, Known issues).
+       in the run given in Ortona-PTR, Measured results, see also Known issues).
    * - S6
      - A host write with injected parity is forwarded to an order 2 cycles later without its parity
        error, and a repairing write leaves a stale one.
      - medium
      - Candidates and history entries carry the parity state with the data.
-     - Exposure unit test (injected and repairing writes 2, 3 and 6 cycles before an order),
-       ``gate_state_parity``.
+     - Exposure unit test (operations 2, 3 and 6 cycles after injected and after repairing writes
+       of tables 7 and 8). ``gate_state_parity`` injects and repairs an exposure and a position
+       entry, but its order and report follow the write only once it has settled, so it does not
+       reach the forwarding of this case.
    * - S7
      - A replace ack of an ended order with its pending bit still set reserves the pending values
        for an order being deleted.
@@ -280,9 +300,10 @@ failing cases and fixed in the plan.
      - Two parity events in one cycle leave the count and the logged table open.
      - medium
      - Every event counts, and the logged one is chosen by a fixed order of sources.
-     - Control unit test, ``gate_parity_together`` (host reads of a bad account entry started from
-       8 cycles before to 40 cycles after the first beat of an order on a bad instrument entry,
-       ``PARITY_COUNT`` checked).
+     - Control unit test (six sources in one cycle, the count and the logged event checked),
+       ``gate_parity_together`` (host reads of a bad account entry started from 8 cycles before to
+       40 cycles after the first beat of an order on a bad instrument entry, ``PARITY_COUNT``
+       checked, the logged event only for the first order).
    * - S13
      - Parity injection reaches only host-writable tables, so errors in the book, the lists and the
        free list cannot be made at the ports.
@@ -316,7 +337,10 @@ below).
      - high
      - A cancel is built only when its record fits beyond the records kept for the messages in the
        pipeline, and the pass waits otherwise.
-     - Egress and cancel-path unit tests (audit stalls with cancels), ``gate_cancel_rate``.
+     - Egress and cancel-path unit tests (audit stalls with cancels). ``gate_cancel_rate`` keeps
+       the audit stream ready, so it does not reach this case. ``gate_cancel_random_1`` and
+       ``gate_cancel_random_2`` slow the audit stream in rounds drawn at random, but do not
+       require such a round.
    * - T2
      - With 48-byte orders back to back, order records need five audit beats in six and cancel
        records five in eight, so a pass cannot keep one cancel every 8 cycles without slowing the
@@ -343,7 +367,10 @@ below).
        deleted. The walker follows its stale link into another list.
      - medium
      - The cursor moves when the order under it leaves its lists, in the same commit.
-     - Walker unit tests (ends at the cursor and at the next order), ``gate_cancel_cursor``.
+     - Walker unit tests (ends at the cursor and at the next order, a quarter of them with the
+       order kept as ended). ``gate_cancel_cursor`` ends orders at the cursor only by fills and
+       cancel confirms without a pending replace, so it does not reach the ended order of this
+       case.
    * - T5
      - One flipped bit in a throttle entry rejects every new order of that session or account with
        ``PARITY`` until reset, and drops its fills.
@@ -356,7 +383,8 @@ below).
      - medium
      - None. Overdue cancels leave at the walker's visit rate, and the first cancel of a pass
        starts its clock.
-     - ``gate_cancel_egress``.
+     - ``gate_cancel_egress`` (cancels made overdue by egress stalls leave back to back). No test
+       makes them overdue by a slow scan.
    * - T7
      - ``WINDOW_SHIFT`` is raised. The stored window is then above every later window, and the
        account is rejected with ``RATIO`` until reset.
@@ -387,7 +415,8 @@ below).
      - A pass over a scope without live orders has no defined end.
      - low
      - Such a pass ends without a cancel.
-     - Walker unit tests.
+     - Walker unit tests (kills of sessions and accounts outside the traffic, drawn at random,
+       whose passes must end).
    * - T11
      - Read literally, the drain waits for rejected messages to leave the egress.
      - low
@@ -398,7 +427,9 @@ below).
      - The first cycle in which ``KILL_STATUS`` shows a pending pass is not given.
      - low
      - Pass pending reads set from w + 4 at the latest.
-     - ``gate_cancel_requests``.
+     - ``gate_cancel_window`` and ``gate_cancel_rate`` (``KILL_STATUS`` read in w + 4 after each
+       write with ``MASS_CANCEL``). ``gate_cancel_requests`` reads it only after the last of its
+       writes, so it does not reach this case.
    * - T13
      - A scan after a list parity error may or may not cancel again the orders the walk has
        already cancelled.
@@ -414,7 +445,8 @@ below).
      - The encoding of the cancel ``PRICE`` and of ``KILL_CONTROL`` scope 3 is open.
      - low
      - ``PRICE`` is the open price in ticks, unscaled, and scope 3 has no effect.
-     - Cancel-builder unit tests, ``gate_kill_timing``.
+     - Cancel-builder unit tests (the ``PRICE`` field), ``gate_kill_scope_three`` (scope 3 writes
+       with every kill clear and with every scope killed).
    * - T16
      - Kill writes with ``MASS_CANCEL`` arrive every second cycle. Each write restarts the age of
        the open bank, so no request is released while the writes go on, and a scope requested in
@@ -477,9 +509,10 @@ cases, in the same form.
      - A word of cancelled-slot marks with bad parity reads as none cancelled, so the scan after a
        list parity error cancels again the orders the walk has cancelled, and nothing is logged.
      - high
-     - A mark word with bad parity counts as all marked, is written back so, and is a parity event
-       of table 15 with the word number as index. The scan also skips the walked orders still in
-       the visit queue and those marked after its read of their word.
+     - A mark word with bad parity counts as all marked and is a parity event of table 15 with
+       the word number as index. The read-modify-write of a mark writes it back as all marked.
+       The scan also skips the walked orders still in the visit queue and those marked after its
+       read of their word.
      - ``cancel_gen_1`` to ``cancel_gen_3`` and ``cancel_gen_wide`` (mark words spoiled during
        walks and ahead of the scan, no order handed twice in a pass, one event per bad read),
        ``gate_cancel_marks_parity`` (a bad word in a walk and in a scan at the top level).

@@ -4,7 +4,7 @@ State Core Design
 The state core holds the open-order book, the account exposure and the position table, and applies
 order-side messages, execution reports and host state writes to them in the serialization order of
 the interface specification. It is built from one sequencer and one unit per group of tables,
-joined by SystemVerilog interfaces. This document describes the pipeline that the units share.
+joined by SystemVerilog interfaces, and every unit follows the same two-cycle commit window.
 Port-visible behaviour is defined only in the interface specification.
 
 Units
@@ -22,9 +22,10 @@ Units
      - commit schedule, apply decision, report counter strobes and report parity events (logged
        event chosen by ``ptg_parity_select``, shared with the verdict), kill raise
    * - ``ptg_book``
-     - book index (``ptg_book_index``), order store, free list (``ptg_free_list``), their write
-       queues (``ptg_shift_queue``)
-     - key lookup, book checks, reservation arithmetic, report application, fill notional
+     - book index (``ptg_book_index``) and order store (``ptg_book_store``), each with a write
+       queue (``ptg_shift_queue``), free list (``ptg_free_list``)
+     - key lookup (``ptg_book_lookup``), report queue and fill notional (``ptg_book_report``),
+       book checks, reservation arithmetic and report application (``ptg_book_commit``)
    * - ``ptg_scope_lists``
      - four link tables, account heads, session heads in flops
      - head insert and unlink of live orders, in commit order (``ptg_scope_lists_update``), walker
@@ -40,8 +41,9 @@ Units
      - ``SESSION_THROTTLE``, ``ACCOUNT_THROTTLE``, ``RATIO``, fill credits
    * - ``ptg_kill``
      - line of recent kill writes, kill bits of the pipeline and register views
-     - ``KILL_CONTROL``, the four-cycle rule, kills raised by reports, the change flag, the
-       account kill of a walker visit
+     - ``KILL_CONTROL``, the register view from w + 4 and the pipeline view for c0 >= w + 4,
+       kills raised by reports, the change flag of ``IRQ_STATUS.KILL``, the account kill of a
+       walker visit
    * - ``ptg_kill_pass``
      - request queue, overflow set, pending-pass bits
      - request release, pass selection, the walker's kill view
@@ -86,9 +88,11 @@ Because ``commit.apply`` is formed from registered results in the cycle in which
 operation may be in C0, it selects that operation's inputs with a multiplexer and never waits. An
 operation three cycles earlier has its ``commit.apply`` in the cycle before C0, so the last
 correction stage before C0 takes its candidates in the same way. The writes of operations four or
-more cycles earlier are already in the prefetched entry. Candidates and forwarded entries carry
+more cycles earlier are already in the corrected prefetch. Candidates and forwarded entries carry
 the parity state of the entry with the data (bad after an injected host write, good after any
-other write), so that forwarding reports a parity error exactly when the RAM would.
+other write), so that forwarding reports a parity error exactly when the RAM would. A unit never
+writes a candidate formed from an entry with bad parity, so the error stays until a host write
+repairs the entry.
 
 The units keep their writes in one of three ways:
 
@@ -113,15 +117,16 @@ Apply
 ``ptg_sequencer`` forms ``commit.apply`` in C0 + 2:
 
 * an order-side message is applied when the verdict releases it,
-* a report is applied when it is valid, the book found its order, and no unit found a parity error
-  in an entry it uses,
+* a report is applied when it is valid, the book found its order and did not mark it unknown, and
+  no unit found a parity error in an entry it uses,
 * a host write is always applied.
 
 For a report, the book's parity error counts whenever the report is valid, and the exposure,
-position and throttle errors (the last only with ``RATIO_EN``) count only when the book found the
-order. A report not applied for parity raises the global kill (bad book entry) or the kill of the
-order's account, and is counted in ``REPORTS_INVALID``. A valid report whose order was not found is
-counted in ``REPORTS_UNKNOWN``.
+position and throttle errors count only when the book did not mark the report unknown. The
+throttle error is that of a fill with ``RATIO_EN``, in its account throttle entry or in the account
+config entry it reads for the ratio fields. A report not applied for parity raises the global kill
+(bad book entry) or the kill of the order's account, and is counted in ``REPORTS_INVALID``. A valid
+report without a parity error that the book marks unknown is counted in ``REPORTS_UNKNOWN``.
 
 Timeline of an order-side message
 ---------------------------------
@@ -149,20 +154,23 @@ Timeline of an order-side message
 Timeline of a report
 --------------------
 
-A report's keys arrive on the report ``ptg_record_if`` in r_sched + 7 and its validity and fill
-quantity with the price in r_sched + 12. The book looks up the key, reads the order-store entry and
-sends the order's account, instrument and side on ``ptg_prefetch_if`` no later than r_sched + 16,
-one strobe per report in report order, so that the exposure and position units read their entries
-before the report is ready in r_sched + 24. The book also forms fill quantity x abs(open price) and
-fill quantity x abs(pending price) through two instances of ``ptg_mul_sat`` and picks one in C0 by
-comparing the price then held with the two it multiplied. Every unit keeps the prefetched data of a
-report in a queue of ``REPORT_QUEUE_DEPTH`` entries and pops it at the report's C0.
+Cycles of a report are counted from r_sched, the cycle in which the interface specification
+schedules it. Its keys and fill quantity arrive on the report ``ptg_record_if`` in r_sched + 7 and
+its validity in r_sched + 12. The book looks up the key, reads the order-store entry and sends the
+order's account, instrument and side on ``ptg_prefetch_if`` no later than r_sched + 16, one strobe
+per report in report order, so that the exposure and position units read their entries before the
+report is ready in r_sched + 24. The book also forms fill quantity x abs(open price) and fill
+quantity x abs(pending price) through two instances of ``ptg_mul_sat``. Two tags, set when the entry
+is prefetched and moved by every later write of the entry, record whether the price held is still
+the open price or the pending price that was multiplied, and C0 picks the product by them. Every
+unit keeps the prefetched data of a report in a queue of ``REPORT_QUEUE_DEPTH`` entries and pops it
+at the report's C0.
 
-When the key was found only after the report's prefetch (inserted by a later commit), the slot
-found at C0 differs from the slot prefetched, or the price held at C0 is neither of the two
-multiplied, the book marks the report unknown, as the specification allows for a report that races
-its own order. Exposure and position assert that the account and pair on ``ptg_book_if`` of an
-effective report equal the ones they prefetched.
+Beside the reports that find no order, the book marks a report unknown, as the specification
+allows for a report that races its own order, when an insert of its key is applied after its
+prefetch, or when a fill that leaves open quantity finds a price that is neither of the two
+multiplied. The exposure unit asserts that the account and side, and the position unit that the
+pair and side, on ``ptg_book_if`` of an effective report equal the ones it prefetched.
 
 Interfaces
 ----------
@@ -181,7 +189,8 @@ Interfaces
      - each unit to verdict and sequencer
      - ``valid`` in C0 + 2 of every operation, the unit's fail bits (orders), parity error with
        its lowest table and index, and from the book for reports ``invalid`` (extraction fault),
-       ``unknown`` (no order found) and the order's ``account``
+       ``unknown`` (no order to apply to, or a race with its own order) and the order's
+       ``account``
    * - ``ptg_book_if``
      - book to exposure and position
      - in C1: the operation's kind, account, instrument, side, whether it is effective, the old
@@ -194,6 +203,20 @@ Interfaces
      - book to scope lists
      - insert or remove of one slot with its session and account, in C0 + 2 of an applied
        operation
+   * - ``ptg_record_if``
+     - extractors to units
+     - keys and fields of a message or report, then its scaled price and, for a report, its
+       validity
+   * - ``ptg_check_if``
+     - checks to book, exposure, position, throttle and verdict
+     - stateless fail bits, fields and notional of an order-side message in C0
+   * - ``ptg_config_if``
+     - lookup to checks, exposure and throttle
+     - instrument config, account config and reference price of an order-side message
+   * - ``ptg_account_read_if``
+     - throttle to lookup
+     - ratio fields of one account config entry for a report, answered in request order within
+       six cycles, with the parity of the whole entry
    * - ``ptg_kill_if``
      - kill to checks
      - kill bits for a message whose keys are ready in this cycle (c14)
@@ -205,6 +228,26 @@ Interfaces
      - the write and raise of cycle now - 3 and whether each starts a run, the register view,
        pass writes not yet visible, and the account of a visit in one cycle with its kill in the
        next
+   * - ``ptg_walk_kill_if``
+     - kill pass side and walker
+     - the offered pass and its take, the session and account of a visit and its kill three
+       cycles later, pass progress for the status registers
+   * - ``ptg_walk_list_if``
+     - lists and walker
+     - one head or next-link read answered four cycles after its issue, the unlink of the cycle
+       with the links read for it, the occupied sessions, the head of the session named in the
+       cycle before, the untrusted flag and the walker's parity events
+   * - ``ptg_walk_order_if``
+     - book and walker
+     - one order-store read, answered in order with every commit applied and with a flag for an
+       entry read from the RAM with bad parity
+   * - ``ptg_cancel_order_if``
+     - walker to builder
+     - pass start and each order to cancel
+   * - ``ptg_drain_if``
+     - egress to kill
+     - one strobe per order-side message, in message order, once it has left the egress or was
+       dropped
    * - ``ptg_report_event_if``
      - sequencer to control
      - ``REPORTS_UNKNOWN`` and ``REPORTS_INVALID`` strobes
@@ -235,8 +278,8 @@ adder each. The book derives them in C0 from the corrected entry:
      - max(open, q), max(open notional, n)
    * - fill of f, f < open
      - reservation
-     - open - f and open notional - f x abs(price), with max against the pending values while a
-       replace is pending
+     - open - f and open notional - f x abs(price) (not below zero), with max against the
+       pending values while a replace is pending
    * - fill of f >= open, cancel confirm, order reject
      - reservation
      - 0, 0
@@ -256,7 +299,7 @@ is not effective and changes no reservation.
 Throttles
 ---------
 
-``ptg_throttle`` follows the commit window of the exposure engine. The account entry is read through
+``ptg_throttle`` follows the commit window of the exposure unit. The account entry is read through
 the same store module as the exposure (``ptg_exposure_store``), and the 64 session TATs sit in flops
 with parity. Everything that does not depend on state is formed before C0: now + L and now + I for
 both buckets, the window number now >> ``WINDOW_SHIFT`` and ``BASE_ALLOWANCE`` + ``FILL_RATIO``. C1
@@ -264,16 +307,17 @@ holds one 64-bit compare or add per path, the conformance compares, TAT + I besi
 now + I, the window compare and the credit arithmetic, with the candidates picked by multiplexers.
 
 A fill needs the ratio fields of its order's account. The book's prefetch strobe names the account
-by r_sched + 16, and the throttle unit reads the account config through a report-side port of the
-lookup (``ptg_account_read_if``), which takes the account RAM in a cycle without an order read and
-answers by about r_sched + 22, ahead of the report's C0.
+by r_sched + 16, and with ``RATIO_EN`` the throttle unit reads the account config of every report,
+in the bank of the report's first beat, through a report-side port of the lookup
+(``ptg_account_read_if``). The lookup takes the account RAM in a cycle without an order read and
+answers by r_sched + 22, ahead of the report's C0.
 
 Mass cancel
 -----------
 
 Every ``KILL_CONTROL`` write that sets a kill or asks for a pass, and every kill raised by a
 report, takes a place in the request queue of ``ptg_kill_pass``. The queue holds 32 requests in
-write order, each with its write cycle and the count of messages started by w + 3. Only the oldest
+write order, each with its age and the count of messages started by w + 3. Only the oldest
 request is compared with the drain count (``ptg_drain_if``), so one comparator serves the queue,
 and a released request with ``MASS_CANCEL`` sets its scope's pending-pass bit. A set that finds
 its kill clear starts a run, and a clear withdraws the waiting sets of its scope. A full queue
@@ -306,11 +350,11 @@ one. Beside the pipeline account bits, the pass side keeps three vectors of one 
        request need not start a run and a run need not ask for a pass, so the two sets cannot
        share a vector.
 
-The pass selector keeps no copy of the pending bits. In every cycle in which it is idle and does
-not choose, it registers from the pending bits the global bit, the 64 session bits, one flag per
-group of 64 account bits, the number of the first flagged group and that group's 64 bits. A choice
-in cycle s thus reads the bits of cycle s - 1, and the selector holds these registers until the
-walker takes the offer. It finds the first session in cycle s and the first bit of the group in
+The pass selector keeps no full copy of the pending bits. In every cycle in which it is idle and
+does not choose, it registers from the pending bits the global bit, the 64 session bits, one flag
+per group of 64 account bits, the number of the first flagged group and that group's 64 bits. A
+choice in cycle s thus reads the bits of cycle s - 1, and the selector holds these registers until
+the walker takes the offer. It finds the first session in cycle s and the first bit of the group in
 s + 1, so an account is offered in s + 3. A pending bit is cleared only by a take, so the offered
 scope is still pending when it is taken, and a release during the search sets a bit that the next
 choice reads.
@@ -328,22 +372,24 @@ waits.
 ``ptg_cancel_gen`` walks the scope's list through a read port of ``ptg_scope_lists``
 (``ptg_scope_lists_walk``) and reads each visited order through a read port of the order store in
 ``ptg_book``, both at the lowest RAM priority. A next-link read takes five cycles from issue to the
-next issue. Session heads are flops, so a session or global pass reads no head through the RAM
-port. The walker keeps the next session of a global pass prefetched. The first occupied session
-above the one being walked is found from the vector of the session heads' valid bits, and the
-lists unit answers its head from the flops one cycle later with the list change of that cycle
-applied. At the end of a list the walker loads that head as its cursor in the same cycle, so a
-session of one order costs five cycles and no list shape costs more than one next-link read per
-visit. Only an account pass reads its head through the port, once, before its first visit. The
-prefetch follows the heads of three cycles before, so after a pass start it waits until those
-cycles hold every list change that arrived by the start, which is no later than the first head
-read took before. A prefetched head with bad parity is read again through the port, which logs the
-error and switches the pass to the scan.
+next issue. Session heads are flops, so a session or global pass reads no head through the RAM port.
+The walker takes the head of a session pass, and of each session of a global pass, from a prefetch.
+The first occupied session above the one being walked is found from the vector of the session heads'
+valid bits, and the lists unit answers its head from the flops one cycle later with the list change
+of that cycle applied. At the end of a list the walker loads that head as its cursor in the same
+cycle, so a session of one order costs five cycles and no list shape costs more than one next-link
+read per visit. Only an account pass reads its head through the port, once, before its first visit,
+and that read waits two cycles after the pass is taken so that its answer holds every list change
+that arrived by then. The prefetch follows the occupied sessions of three cycles before and the
+heads of two cycles before, so after a pass is taken the walker uses it only once eight cycles have
+passed, when it holds every list change that arrived by the take. A prefetched head with bad parity
+is read again through the port, which logs the error and switches the pass to the scan.
 
-The lists unit applies every unlink of the cycle to the walker's cursor, to its prefetched head and
-to the slot it has read as next, so a delete under the cursor advances it. An order is handed to
-the builder when it is live, belongs to the scope and its session, account or the global kill is
-set in the register view at its visit. The first cancel of a pass is handed eight cycles after its
+The lists unit hands every unlink of the cycle to the walker with the links it read for it, and the
+walker applies it to its cursor, to its prefetched head and to the slot it has read as next, so an
+order that leaves its lists under the cursor advances it. An order is handed to the builder when it
+is live and not ended, belongs to the scope, and the walker's kill view above counts its session,
+account or global kill at its visit. The first cancel of a pass is handed eight cycles after its
 decision, because it starts the pass's 8-cycle clock and the later visits then have one interval
 of margin against the wait for a free order-store cycle. It goes without the hold when the pass has
 pushed its last visit and no other visit waits.
@@ -360,10 +406,11 @@ densely the live orders of the scope fill the order store (see Design Review, ca
 The order store flags an entry that came from the RAM with bad parity (an entry forwarded from a
 write in flight is always good). The visit queue skips such an order at its decision and holds it
 until its parity event is taken. A mark word read with bad parity, in the read-modify-write of a
-mark or in a scan read, is taken as all marked, written back so, and raises an event of its own.
-Both kinds of event go through the lists unit's parity source (``ptg_walk_list_if``), which takes
-one into a holding register and logs it in the first cycle without a list event, so no event is
-lost and none needs a new source in the control unit.
+mark or in a scan read, is taken as all marked and raises an event of its own. The
+read-modify-write then writes the word back as all marked, while a scan read leaves it as it is.
+Both kinds of event are handed to the lists unit over ``ptg_walk_list_if``, which holds one in a
+register and sends it on the lists unit's own parity source in the first cycle without a list
+event, so no event is lost and none needs a new source in the control unit.
 
 The four link tables are 65,536 words of 18 bits (a link and its parity) each, in 2,048 x 39
 macros that they fill only to 18 of 39 bits. They are not packed two words to a row, because the
@@ -373,15 +420,16 @@ would need a read of the other half before every such write, more port cycles th
 commit window leaves.
 
 ``ptg_cancel_builder`` reads the session's ``LAYOUT``, the cancel image and the cancel template
-through ``ptg_cancel_layout_if`` (three cycles, in ``ptg_control``), overwrites the template's
-fields with the order's values byte by byte, and keeps up to four built cancels. The due clock of a
-pass starts when its first cancel reaches the builder output, nine cycles after the builder takes
-the order, and cancel k is due eight cycles apart from there. ``ptg_egress`` sends a due cancel at the next message boundary,
-ahead of released beats, which then wait in the egress FIFO. The FIFO is empty whenever a message
-starts, so it never holds more than the beats of the hold line and one message. The builder takes
-an order only when it has room for the cancel and its audit record, so a stalled egress or audit
-stream holds the walker and nothing is dropped. The audit stream carries five beats per record, so
-at the full ingress rate order records alone take five beats in six. While cancels flow, the audit
-unit's ingress credit keeps room for four cancel records (until 64 cycles after the last one), so a
-pass keeps one cancel every 8 cycles and the ingress slows to what the audit stream has left.
+through ``ptg_cancel_layout_if`` (three cycles, from the table access in ``ptg_control``),
+overwrites the template's fields with the order's values byte by byte, and keeps up to four built
+cancels. The due clock of a pass starts when its first cancel reaches the builder output, nine
+cycles after the builder takes the order, and cancel k is due eight cycles apart from there.
+``ptg_egress`` sends a due cancel at the next message boundary, ahead of released beats, which then
+wait in the egress FIFO. The FIFO is empty whenever a message starts, so it never holds more than
+the beats of the hold line and one message. The builder takes an order only when it has room for the
+cancel and its audit record, so a stalled egress or audit stream holds the walker and nothing is
+dropped. The audit stream carries five beats per record, so at the full ingress rate order records
+alone take five beats in six. While cancels flow, the audit unit's ingress credit keeps room for
+four cancel records (until 64 cycles after the last one), so a pass keeps one cancel every 8 cycles
+and the ingress slows to what the audit stream has left.
 
