@@ -90,9 +90,9 @@ operation three cycles earlier has its ``commit.apply`` in the cycle before C0, 
 correction stage before C0 takes its candidates in the same way. The writes of operations four or
 more cycles earlier are already in the corrected prefetch. Candidates and forwarded entries carry
 the parity state of the entry with the data (bad after an injected host write, good after any
-other write), so that forwarding reports a parity error exactly when the RAM would. A unit never
-writes a candidate formed from an entry with bad parity, so the error stays until a host write
-repairs the entry.
+other write), so that forwarding reports a parity error exactly when the RAM would. The exposure,
+position and throttle units never write a candidate formed from an entry with bad parity, so the
+error stays until a host write repairs the entry.
 
 The units keep their writes in one of three ways:
 
@@ -320,8 +320,8 @@ report, takes a place in the request queue of ``ptg_kill_pass``. The queue holds
 write order, each with its age and the count of messages started by w + 3. Only the oldest
 request is compared with the drain count (``ptg_drain_if``), so one comparator serves the queue,
 and a released request with ``MASS_CANCEL`` sets its scope's pending-pass bit. A set that finds
-its kill clear starts a run, and a clear withdraws the waiting sets of its scope. A full queue
-spills into one overflow set.
+its kill clear starts a run, the span in which that kill then stays set, and a clear withdraws the
+waiting sets of its scope. A full queue spills into one overflow set.
 
 ``ptg_kill`` keeps the kill state and ``ptg_kill_pass`` the requests, joined by
 ``ptg_kill_state_if``. The account kill of ``ACCOUNT_KILL_STATE``, the account kill that a write
@@ -412,12 +412,12 @@ Both kinds of event are handed to the lists unit over ``ptg_walk_list_if``, whic
 register and sends it on the lists unit's own parity source in the first cycle without a list
 event, so no event is lost and none needs a new source in the control unit.
 
-The four link tables are 65,536 words of 18 bits (a link and its parity) each, in 2,048 x 39
-macros that they fill only to 18 of 39 bits. They are not packed two words to a row, because the
-macros have one port and no write mask and an unlink writes one link of each of two different
-slots (the next link of the previous order and the previous link of the next one), so a packed row
-would need a read of the other half before every such write, more port cycles than the two-cycle
-commit window leaves.
+At the default sizes the four link tables are 65,536 words of 18 bits (a link and its parity) each,
+in 2,048 x 39 macros that they fill only to 18 of 39 bits. They are not packed two words to a row,
+because the macros have one port and no write mask and an unlink writes one link of each of two
+different slots (the next link of the previous order and the previous link of the next one), so a
+packed row would need a read of the other half before every such write, more port cycles than the
+two-cycle commit window leaves.
 
 ``ptg_cancel_builder`` reads the session's ``LAYOUT``, the cancel image and the cancel template
 through ``ptg_cancel_layout_if`` (three cycles, from the table access in ``ptg_control``),
