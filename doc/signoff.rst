@@ -1,0 +1,719 @@
+Sign-off
+========
+
+This document holds the measurements behind the figures that Ortona-PTR, Measured results gives,
+and the long reasons behind its known issues: the conditions and details of the measured results,
+the continuous-integration run and its time, the netlist checks, timing after synthesis, area per
+unit and layout per unit. Each figure is given with the make target that measured it, and with
+what was run and what was not.
+
+Measured results
+----------------
+
+Ortona-PTR, Measured results gives each figure with its target and make target. The conditions
+and details that the table leaves out follow here.
+
+Cancel rate of the walker alone
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cancel_gen_shapes`` (``make test``) measures the cancel interval of the walker alone, with the
+cancel builder taking cancel k at the first cancel + 8k and the order store free two cycles in six,
+in these shapes:
+
+* 64 sessions of one order,
+* one order in each session under one account,
+* session, account and global passes over a full book of 4,096 orders,
+* a global pass that meets a bad session head and goes on as a scan,
+* a global scan after a list parity error.
+
+In every shape the interval is 8.00 cycles mean and 8 longest, and no cancel leaves later than the
+first + 8k. The session and account scans after a list parity error do not keep this rate (see
+Ortona-PTR, Known issues).
+
+BOOK_FULL probability
+~~~~~~~~~~~~~~~~~~~~~
+
+``make book-full-rate`` estimates the probability of a BOOK_FULL reject while an empty book takes
+65,536 random keys at default sizes, from the index's insertion rule alone, in Python and outside
+CI. The specification sets no target and states the figure (Interface Specification, Open-order
+book). The estimate is below 3.0 x 10^-5 per fill (95% bound), with no reject in 100,000 fills.
+The fullest bucket held seven keys in 2,624 of the fills and six in the rest. The run took 1,300 s
+on one core.
+
+Checks against the reference model
+----------------------------------
+
+The model and the RTL agree on every verdict, notice, counter and egress departure cycle in the
+random multi-session tests (``gate_random_1`` to ``gate_random_3``, three layouts, random egress
+ready). In the state-core random tests (``gate_state_random_1`` to ``gate_state_random_4``) the
+exchange model answers every released message with acks, partial and full fills, unsolicited
+cancels, rejects and replace replies after random delays, and after each run the account exposure,
+the position table, every order-store slot, the book index and the scope lists read back through
+AXI4-Lite equal the model entry by entry. The same run at default sizes
+(``gate_state_random_default`` and ``gate_state_random_default_2``) reads back every entry that the
+run wrote and 256 others per table drawn at random. The throttle tests (``gate_throttle_*``,
+``gate_ratio_*``) compare every verdict, notice, audit record and counter with the model and read
+back every entry of tables 10 and 11 after each run. The mass-cancel tests (``gate_cancel_*``) have
+the exchange model confirm every generated cancel and then read the state back, and they check
+that per session the egress equals the ingress minus rejects plus generated cancels.
+``gate_cancel_kill_stream`` predicts every pass of kill writes 2 to 10 cycles apart across scopes
+from the release and choice rules, and ``gate_cancel_release_race`` checks case T3 of the Design
+Review at the egress.
+
+State read-back at default sizes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+State read-back is compared with the model in full at reduced table sizes. At default sizes it
+covers the throttle tables, a sample of the book in the mass-cancel tests, the written entries and
+256 random others per table in ``gate_state_random_default``, and the pair and its account in
+``gate_live_count_wrap``, because a full read of 65,536 slots and 131,072 index ways takes far
+longer than CI allows.
+
+At default sizes ``book_full_size`` compares all 196,608 entries of tables 9 and 12 with its model
+directly in the RAM models of the testbench, after the init sweep and at the end. Through the host
+port it reads every entry the run wrote and 2,000 random entries of each table at those two points,
+because a host read of every entry would take most of the run. ``book_1`` and ``book_2`` read every
+entry through the host port at reduced sizes.
+
+Mass-cancel checks
+~~~~~~~~~~~~~~~~~~
+
+The set of orders a pass cancels is exact in the tests only because they keep in-scope orders
+quiet during a pass, since the visit cycle is not visible at the ports. How often the scan after a
+list parity error reads a bad word of the walker's record is not specified, so
+``gate_cancel_marks_parity`` checks the count of its parity events as a range. The ingress hold
+while cancel records need audit room is counted but not predicted by the scoreboard.
+
+After a long egress stall the overdue cancels of a pass leave back to back at first and then at the
+pace of the five-beat audit records. The specification says only that overdue cancels leave back
+to back, so ``gate_cancel_long_stall`` checks that no cancel leaves early and none later than that
+pace, not the exact cycle of each.
+
+Held writes and the shadow hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A report that stops in mid-message holds the report-side shadow hold, and with it a banked table
+write, until its ``tlast`` arrives or reset, as the specification states under Shadow hold (Design
+Review case T8). While such a write waits, every other table command answers ``SLVERR``, so
+software checks ``STATUS.SHADOW_HOLD`` before a banked write when it may need the state tables
+meanwhile.
+
+The specification does not say whether a banked write waiting for the shadow hold takes a
+``PARITY_INJECT`` armed after its command was accepted, or only the next write to the table does.
+``gate_held_write_inject`` arms one in each of two holds, accepts either outcome, and checks that
+exactly one write stores inverted parity. It reads which one from ``ARM`` once ``TABLE_BUSY`` has
+cleared and then gives that outcome to the model, which otherwise applies an injection to a held
+write only when it was armed before the command. In the runs so far the held write took the
+injection both times, so the branch in which the next write takes it has not run. No test arms an
+injection while a write is held by a report.
+
+A ``COMMIT`` written while a banked write is busy after its hold has ended may flip the bank before
+or after the write lands, as the specification allows. ``gate_held_write_commit_race`` writes such
+a ``COMMIT`` 25, 26, 29 and 40 cycles after the one that held the write, checks that the entry is in
+exactly one bank, and reads both banks to learn which before the model takes that outcome. The
+specification does not say whether a write that lands after the flip also waits for the hold of
+that ``COMMIT``, so the test allows ``TABLE_BUSY`` until 64 cycles after the later hold. In the runs
+so far every write landed before the flip, so the other outcome has not run. In every other test
+the model takes one outcome itself, and those tests write ``COMMIT`` only with ``TABLE_BUSY`` clear
+or while the write is still held.
+
+The model's check of every ``STATUS`` read leaves ``SHADOW_HOLD`` out until 29 cycles after the
+last ``COMMIT``. ``gate_shadow_hold_status`` reads the bit in every cycle from the ``COMMIT`` to 29
+cycles after it, and around a second ``COMMIT``, and ``gate_held_write_hold_edge`` in the last cycle
+of the hold (w + 24) and the first after it. These reads are made with no order or report in
+flight.
+
+Timing after synthesis
+----------------------
+
+``make synth`` runs the ASAP7 flow through synthesis of the whole block at default sizes, and
+``make sta`` times its netlist at the slow corner with ideal clocks, without wire delay or
+placement, at a 2,560 ps clock. The worst setup slack is +448.1 ps, with 0 of 200,690 endpoints
+failing and no pin over the slew or capacitance limit, on 1,096,484 cells, 148,093 flops and 1,008
+macros. The worst path is the checks unit's negation of the notional limit, register to register
+(35 levels, 2,103.5 ps). Paths from ``rst_n`` are not timed, and one endpoint is unconstrained (the
+D input of the control unit's ``init_pending`` flop, whose only input is the reset). Synthesis took
+8,164 s and timing 142 s wall on one shared core.
+
+The template and session read selects that the extractors drive into the table access are single
+wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack (``make
+synth``, ``make sta``), but placement may change that.
+
+Netlist checks
+--------------
+
+``make netlist-test`` checks the synthesized netlist of the whole block at the table sizes of the
+``gate_reduced`` test build, outside CI. It runs the synthesis with ``PTG_SIZE=reduced`` when that
+netlist is missing or older than the RTL or ``syn/config.mk``, and then the two checks below, each
+of which ends in a PASS or FAIL line. The target fails when either check fails or a tool or file is
+missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Check
+   * - ``make netlist-sim``
+     - Every standard cell of the netlist is written as an assignment of its Liberty function, as
+       Yosys reads it from the libraries, and every flop as an always block. The output of a cell
+       that only one other cell reads is written into that cell's expression, up to 48 nodes. The
+       fakeram macros stay instances. Yosys first proves every cell type of the netlist, alone and
+       in a chain that becomes nested expressions, equal to its own model of the cells. The
+       top-level testbench is built with Verilator against the result and the macro models in
+       ``dv/models/``, with the sizes of the test's own build, which must equal those of the
+       netlist. Verilator runs without its DFG passes, and the model is split into small functions
+       and compiled without optimization after Verilator has ended, because one file of the
+       unsplit model needs 5 to 6 GB of gcc even without optimization. It runs ``gate_random_1``
+       (``NETLIST_TEST`` selects another test of the list) with its normal checks against the
+       reference model.
+   * - ``make netlist-reset``
+     - Icarus runs the netlist with the ASAP7 RVT cell models and the same macro models, with every
+       flop X at the start and every input idle. ``rst_n`` is low for one clock edge, because the
+       specification sets no minimum length. Every ready and valid output and ``irq`` must be low
+       in reset and known in each of the 2,368 cycles after it, which cover the init sweep.
+
+The bound checkers and cover modules are left out of the netlist build, because the modules they
+bind into are flattened away. For the same reason the tests that reach into the RTL hierarchy (the
+parity flips of the mass-cancel tests and the free-list fault of ``gate_free_list_parity``) cannot
+run on the netlist. Both checks run without delays, so they cover the logic that synthesis produced
+and its reset from X, not its timing. The macro models start with random contents rather than X,
+and the Verilator run has no X at all.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Result
+   * - ``make netlist-sim``
+     - ``gate_random_1`` passed: 2,650 messages, every verdict, notice, audit record and egress beat
+       equal to the model, on a netlist of 933,981 cells and 85 macros of the current RTL.
+       Synthesis 3,211 s, Verilator and the compile of its model 1,591 s wall (2,687 CPU s on two
+       shared cores), run 262 s.
+   * - ``make netlist-reset``
+     - All 12 control outputs low in reset and known in each of the 2,368 cycles after it,
+       ``s_order_tready`` first high 2,052 cycles after reset, on the same netlist as
+       ``gate_random_1`` above. Icarus build and run 869 s wall on one shared core.
+
+``make netlist-sim`` and ``make netlist-reset`` were run one after the other on the same netlist
+and both passed, but not yet as one ``make netlist-test``. Icarus needs about 8.5 GB for the build
+of the reset check, and its first two builds were stopped when the machine ran out of memory beside
+layouts and a CI run. The cell functions, alone and nested, are proven against the libraries, but
+the conversion of the whole netlist is checked only by the simulation itself.
+
+Unknown macro controls at the reset edge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the reset check from X (``make netlist-reset``) every one of the 85 macros sees unknown
+``ce_in``, ``we_in`` and ``addr_in`` at the reset edge itself, because the registered input stage
+of the RAM wrapper is unknown until that edge. From the first edge after reset on, no macro sees an
+unknown control. A real macro may write one unknown row at that edge, which the init sweep then
+overwrites, as it does every SRAM entry. Before that stage reset its enables, 65 of the 85 macros
+also saw unknown controls at the first edge after reset. Resets longer than one edge have not been
+run.
+
+Continuous integration
+----------------------
+
+``make ci`` runs four phases side by side under one jobserver of ``JOBS`` jobs (all cores by
+default), so the jobs that one phase leaves idle go to the others: static (``make lint``, ``make
+elab`` and ``make formal``), test (``make test``), mutants (``make mutants``, which ends with
+``make mutants-equiv``) and coverage (``make coverage-report`` on the data of the test phase,
+after it). Every phase runs even when another fails, the wall and CPU time of each phase and the
+five longest builds and runs of the test phase are printed, and the last line is the test summary
+``N passed, N failed``. ``.ci/run`` installs the Debian packages it needs, checks that the EDA tools
+are on the path and runs ``make ci``.
+
+Build cache and order of work
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every Verilator build compiles through ccache, whose cache is placed in the build folder, so a
+clean run starts empty and writes nothing outside it. Every testbench is built with Verilator line,
+branch and user coverage, and one build serves the tests and the coverage report. The unmutated
+baseline of the mutation run is built the same way from its own copy of the sources and shares the
+cache, so a mutant recompiles only the C++ files that its fault changes.
+
+The test runner starts the builds and runs with the longest first. When the build folder holds no
+times of its own, the CPU seconds in ``dv/tests/times.txt`` serve as weights, and
+``scripts/run_tests.py --save-times`` writes the times of ``build/`` into that table
+(``--build-dir`` names the ``sim`` folder of another build folder). Rows that the build folder has
+no time for are kept, so a folder that ran only ``make test-one`` updates only the rows of its
+tests. The table sets only the order of the work, in the test runner and in the mutation run, and
+no time-out depends on it.
+
+Time limits
+~~~~~~~~~~~
+
+A run is stopped after ``TEST_TIMEOUT`` seconds of wall clock (600) and a build after
+``BUILD_TIMEOUT`` seconds (3600, about four times the CPU time of ``gate_default``, the longest
+build, in the run given under CI time). Either is killed with its whole process group and counts as failed,
+as does a build or run ended by a signal, and every test of a failed build fails with the build's
+reason.
+
+A mutant or a test build that runs into its wall-clock limit is ended by killing every process of
+its builds and runs except make, which then exits by itself and gives its jobserver tokens back.
+The mutant is reported as a time-out. A make that has not exited 10 s later is killed with its
+process group, and the tokens it held are lost, so the rest of ``make ci`` then runs with fewer
+jobs.
+
+CI time
+-------
+
+``.ci/run`` on a clean clone with an empty HOME, pinned to two cores (``taskset -c 0,1 bash
+.ci/run``), took 86.8 minutes (5,208 s wall) and passed: 9 of 9 proofs, 55 of 55 must-kill mutants
+killed, 3 of 3 equivalence proofs, 154 tests passed and 0 failed (the known-issue test
+``cancel_gen_scan_scope`` failing as listed), and the coverage report passed. The other six cores
+of the machine ran a full-size synthesis, layouts and Icarus at the same time, and memory ran out
+three times for the other jobs during the run. CPU seconds are user time.
+
+.. list-table:: Phases of the two-core run
+   :header-rows: 1
+
+   * - Phase
+     - Wall (s)
+     - CPU (s)
+   * - static (lint, elab, formal)
+     - 452
+     - 361
+   * - mutants
+     - 3,007
+     - 2,016
+   * - test
+     - 5,204
+     - 5,732
+   * - coverage
+     - 4
+     - 4
+   * - all, side by side on two cores
+     - 5,208
+     - 8,114
+
+.. list-table:: Longest builds and runs of the two-core run
+   :header-rows: 1
+
+   * - Longest builds
+     - CPU (s)
+     - Longest runs
+     - CPU (s)
+   * - ``gate_default``
+     - 1,056
+     - ``gate_live_count_wrap``
+     - 146
+   * - ``gate_reduced``
+     - 939
+     - ``gate_book_full``
+     - 138
+   * - ``gate_minimal``
+     - 774
+     - ``gate_cancel_rate``
+     - 97
+   * - ``control_off``
+     - 283
+     - ``gate_ratio_saturation``
+     - 91
+   * - ``book_default``
+     - 103
+     - ``gate_cancel_requests``
+     - 89
+
+The builds of ``control`` and of most unit testbenches are shared with the mutation baseline
+through ccache, so they cost little in the test phase.
+
+CI aims at ten minutes, and a run may take at most 120 minutes. The best figure so far is 69.4
+minutes and 8,273 CPU seconds, measured the same way on a quieter machine with 12 tests fewer,
+and it is the best after two attempts. The code before ccache and the book testbench rework took
+2 hours 43 minutes on two cores and failed, with ``book_full_size`` past its time-out. The three
+top-level builds take about 2,800 CPU seconds, gcc on about 47 MB of C++ each, and the top-level
+runs most of the rest. C++ optimization below -O1 makes the runs several times slower, so it does
+not pay. A change of a testbench or model file recompiles almost all of a top-level build, so
+ccache helps only the unchanged builds. The unit testbenches of the units that are not among the
+hardest have not been folded into top-level tests, because their mutant rows would then need
+top-level builds and runs.
+
+Area per unit
+-------------
+
+Cells (macros included), flops and macros per top-level unit instance at default sizes, from a
+synthesis run that keeps the hierarchy (``make synth-units``, 5,145 s wall on one shared core), so
+no logic is optimized across unit boundaries. The framers, egress, notice and audit logic outside
+their FIFOs is flattened into the top level by the flow. The figures are those of the current RTL,
+with the RAM wrapper's enable reset.
+
+.. list-table:: Area per unit instance, default sizes, ``make synth-units``
+   :header-rows: 1
+
+   * - Unit instance
+     - Cells
+     - Flops
+     - Macros
+   * - ``u_control``
+     - 246,708
+     - 32,978
+     - 0
+   * - ``u_book``
+     - 198,810
+     - 26,564
+     - 576
+   * - ``u_kill``
+     - 166,334
+     - 19,856
+     - 0
+   * - ``g_mass_cancel.u_cancel_builder``
+     - 81,313
+     - 9,190
+     - 0
+   * - ``u_position``
+     - 80,417
+     - 11,692
+     - 40
+   * - ``u_report_extractor``
+     - 67,709
+     - 4,061
+     - 0
+   * - ``u_order_extractor``
+     - 67,520
+     - 4,050
+     - 0
+   * - ``u_throttle``
+     - 59,627
+     - 9,466
+     - 10
+   * - ``u_scope_lists``
+     - 43,014
+     - 5,602
+     - 130
+   * - ``g_mass_cancel.u_cancel_gen``
+     - 31,399
+     - 5,439
+     - 8
+   * - ``u_checks``
+     - 29,011
+     - 2,664
+     - 0
+   * - ``u_egress.u_fifo``
+     - 27,940
+     - 5,075
+     - 0
+   * - ``u_audit.g_audit.u_fifo``
+     - 24,321
+     - 4,621
+     - 0
+   * - ``u_exposure``
+     - 23,220
+     - 3,247
+     - 12
+   * - ``u_lookup``
+     - 13,822
+     - 2,904
+     - 232
+   * - ``u_hold_line``
+     - 13,049
+     - 2,671
+     - 0
+   * - ``u_notice.u_fifo``
+     - 6,921
+     - 1,274
+     - 0
+   * - ``(top level, flattened units)``
+     - 4,311
+     - 629
+     - 0
+   * - ``u_verdict``
+     - 2,474
+     - 692
+     - 0
+   * - whole block
+     - 1,187,920
+     - 152,675
+     - 1,008
+
+Kill unit alone
+~~~~~~~~~~~~~~~
+
+The kill unit synthesized alone at default sizes, with its interface ports as plain ports, before
+and after it was split into the kill state and the pass requests and its pass choice stopped
+copying the pending bits. The slack is that of the unit's netlist at the slow corner with ideal
+clocks, no wire delay, and the block's port budgets on every unit port.
+
+.. list-table:: Kill unit alone, default sizes, ``make synth-unit`` and ``make sta-unit``
+   :header-rows: 1
+
+   * - Kill unit alone
+     - Cells
+     - Flops
+     - Endpoints
+     - Worst setup slack
+     - Failing endpoints
+   * - before the split
+     - 173,202
+     - 24,007
+     - 24,160
+     - +495.2 ps
+     - 0
+   * - after the split
+     - 152,250
+     - 19,823
+     - 19,976
+     - +547.8 ps
+     - 0
+
+Both rows are measured by ``make synth-unit`` and ``make sta-unit`` for the kill unit, and neither
+has a slew or capacitance violation. The runs named the unit by its module (``UNIT=ptg_kill``),
+before the layout flow's unit table took over the names. ``UNIT=kill`` now builds the unit at the
+reduced sizes of its layout, so no current target repeats these two default-size rows.
+
+Sizes of the large units
+------------------------
+
+Besides the kill unit, seven units are past 40,000 cells at default sizes (see Area per unit).
+``syn/config.mk`` lists each at the reduced sizes of the gate tests wherever its top module has the
+parameter (256 accounts, 1,024 instruments, 1,024 orders, 64 position buckets and 128 book
+buckets). These parameters set only table depths and index widths, so every table, pipeline stage
+and port remains. Both extractors are one module, built on its order side.
+
+.. list-table:: Large units alone at reduced sizes, ``make synth-unit UNIT=<unit>``
+   :header-rows: 1
+
+   * - Unit
+     - Top parameters
+     - Cells
+     - Flops
+     - Macros
+     - Wall time
+   * - ``scope_lists``
+     - 256 accounts, 1,024 orders
+     - 35,454
+     - 4,550
+     - 17
+     - 207 s
+   * - ``throttle``
+     - 256 accounts
+     - 58,600
+     - 9,206
+     - 1
+     - 488 s
+   * - ``position``
+     - 256 accounts, 1,024 instruments, 64 buckets
+     - 76,883
+     - 10,212
+     - 8
+     - stopped at 2,400 s
+   * - ``book``
+     - 256 accounts, 1,024 instruments, 1,024 orders, 128 buckets
+     - not measured
+     -
+     -
+     - stopped at 2,400 s
+
+Every row is measured by ``make synth-unit UNIT=<unit>``, one flow thread on one core of a shared
+machine, stopped after 40 minutes. The position figures are read with ``scripts/unit_area.py`` from
+the cell report that its run wrote before it was stopped while writing the netlist database. The
+book run was stopped in technology mapping. The extractor, cancel builder and control have no
+parameter that shrinks them, so they were not run, and their default-size figures in Area per unit
+stand for them.
+
+Only the scope lists come under 40,000 cells. In the other units package constants rather than top
+parameters set most of the logic, so no smaller build of the throttle, position, extractor, cancel
+builder or control exists without a change to the RTL, and grouping units only adds cells:
+
+* the throttle keeps its session TAT table of 64 sessions in flops, its order slots, its report
+  queues of 64-bit times and its rate arithmetic,
+* the position keeps its eight ways, each with six forwarding slots of a 161-bit entry,
+* the extractor holds two window buffers, 16 templates matched side by side over the 64-byte window
+  and the field shifters,
+* the cancel builder places the eight fields of a cancel image over the 64-byte window and buffers
+  four cancels of eight beats,
+* the control holds the banked flop tables (order and report templates, session configs and cancel
+  images), the 37 event counters and the staging words, 32,978 flops in all.
+
+Layout per unit
+---------------
+
+The block is too large for one layout run, so ``make pnr UNIT=<unit>`` lays out one top-level unit
+alone with the stock OpenROAD flow on ASAP7. Every unit is laid out from the one ``syn/config.mk``
+and the one ``syn/constraint.sdc``. The top of ``syn/config.mk`` lists the units with their top
+module, any top parameters and, where it differs from 30%, the core utilization. The unit's
+interface ports stay ports of the layout (slang ``--allow-toplevel-iface-ports``) and get the
+block's port budgets: inputs arrive 60 ps to 640 ps after the clock edge, and outputs are held 0 ps
+and must arrive 640 ps before the next edge, at a 2,560 ps clock. The SDC has no timing exception.
+The kill unit (152,250 cells alone at default sizes) and the lookup (232 macros at default sizes)
+are laid out at the reduced sizes of the gate tests, which ``syn/config.mk`` gives as their top
+parameters. The units past 40,000 cells at default sizes are described under Sizes of the large
+units.
+
+At the end of the run ``scripts/pnr_report.py`` reads the final reports: worst setup and hold slack
+at the slow (WC) and fast (BC) corners after extraction, unrouted nets and the detailed router's
+violation count. It fails on a missing report, a figure it cannot parse, negative slack, an
+unrouted net or a router violation.
+
+.. list-table:: Layout per unit, ``make pnr UNIT=<unit>``
+   :header-rows: 1
+
+   * - Unit
+     - Sizes
+     - Cells
+     - Macros
+     - Utilization
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Unrouted nets
+     - Router DRC
+     - Wall time
+     - Result
+   * - ``verdict``
+     - default
+     - 2,514
+     - 0
+     - 40.1%
+     - +886.0 ps
+     - +17.5 ps
+     - +1,100.4 ps
+     - +32.2 ps
+     - 0
+     - 0
+     - 3,057 s
+     - passed
+   * - ``framer``
+     - default, order side
+     - 963
+     - 0
+     - 37.7%
+     - +1,028.8 ps
+     - +8.7 ps
+     - +1,166.3 ps
+     - +31.4 ps
+     - 0
+     - 0
+     - 797 s
+     - passed
+   * - ``hold_line``
+     - default
+     - 13,401
+     - 0
+     - 31.4%
+     - +1,348.1 ps
+     - +36.4 ps
+     - +1,676.5 ps
+     - +29.4 ps
+     - 0
+     - 0
+     - 9,901 s
+     - passed
+   * - ``sequencer``
+     - default
+     - 527
+     - 0
+     - 0.9%
+     - +645.6 ps
+     - +11.7 ps
+     - +968.5 ps
+     - +32.3 ps
+     - 0
+     - 0
+     - 5,078 s
+     - passed
+   * - ``notice``
+     - default
+     - 6,694
+     - 0
+     - 32.0%
+     - +857.9 ps
+     - +19.8 ps
+     - +1,203.9 ps
+     - +26.0 ps
+     - 0
+     - 0
+     - 2,742 s
+     - passed
+   * - ``lookup``
+     - 256 accounts, 1,024 instruments
+     - 8,274
+     - 14
+     - 15%
+     - no setup violation at the clock tree step
+     -
+     -
+     -
+     -
+     -
+     - 1,330 s
+     - detailed placement failed, see below
+   * - ``checks``
+     - default
+     - 29,278
+     - 0
+     - 33% after global routing
+     - +412.2 ps after global routing
+     - 0 violations after global routing
+     -
+     -
+     -
+     -
+     -
+     - detailed routing stopped, see below
+
+Cells are counted after synthesis of the unit alone, and utilization is that of the final layout
+(cells, hold buffers and macros over the core area). Wall times are taken on a shared 8-core machine
+with one flow thread (``make pnr UNIT=<unit> JOBS=1``), and every row is measured by ``make pnr
+UNIT=<unit>``.
+
+Hold repair of a unit laid out alone needs more buffers than the flow allows by default, because
+every input arrives 60 ps after the clock port while the propagated clock reaches the flops about
+290 ps later. The verdict unit stopped at the clock tree step with 729 hold buffers, the default
+cap, and 360 endpoints still failing, so ``syn/hold_repair.tcl`` lifts the cap for the clock tree
+and global routing steps. The constraints are unchanged.
+
+The first run of the checks unit had not finished detailed routing after two hours. After global
+routing its worst setup slack at WC was -3.7 ps, on the negation of the account's maximum notional
+from the input ``config_in.account`` (640 ps input delay) through 28 OR-dominated gates and 16
+buffers, fifteen of them hold buffers that cost 492 ps (see Hold buffers on unit inputs). The RTL
+now negates the limit one stage later, from a register. In the second run the worst setup slack
+after global routing was +412.2 ps with no hold violation, and detailed routing was stopped twice
+by the machine running out of memory (about 9.5 GB for the router, beside a full-size synthesis,
+two CI runs and another layout), in its second iteration with 3,324 violations left and falling.
+Both runs are the two attempts, so the checks unit is listed with that figure in Ortona-PTR, Known
+issues.
+
+The kill unit at 256 accounts (29,306 cells then, 29,264 on the current RTL) reached +203.8 ps
+worst setup slack at WC after global routing, with no hold violation, in its first run, whose
+detailed routing was stopped so that CI runs had the machine. In its second and third runs the
+detailed router was killed when the machine ran out of memory, at 8.3 GB and at 9.3 GB, beside a
+full-size synthesis, other layouts and the tests. The third run reached +272.6 ps worst setup slack
+at WC after global routing with 861 hold buffers and no hold violation, and its router had 5,002
+violations left at 80% of its first pass when it was killed. The two runs that failed are the two
+attempts, so the kill unit is listed in Ortona-PTR, Known issues. The exposure unit (21,349 cells
+and 12 macros at default sizes) reached +0.35 ps worst setup slack at WC after global routing in
+its first run, with 8,470 hold buffers and no hold violation, and its detailed router was stopped
+at 11.1 GB in its first pass, when the machine had no memory left for a CI run. The egress unit
+(29,483 cells) reached +370.4 ps worst setup slack at WC after global routing in its first run,
+with 893 hold buffers and no hold violation, and its detailed router, at 9.2 GB, still had 4,285
+violations in its second pass when the run was stopped for want of time. The sequencer's first run
+stopped at pin placement, because its 4,761 interface pins do not fit the die that its few cells
+need, so its core utilization is set to 0.5%, and its second run passed.
+
+The lookup's first run at 30% failed detailed placement after 10,034 hold buffers, so it is laid
+out at 15%. In its second run the clock tree step found no setup violation and 1,768 endpoints with
+hold violations, the worst -606.6 ps on the host write inputs. Hold repair inserted 17,083 buffers
+and reached +0.02 ps, and then 55 of the 27,566 cells found no place within the detailed placer's
+reach, so the run stopped there. Both runs are the two attempts, so the lookup is listed in
+Ortona-PTR, Known issues. The exposure, the walker (``cancel_gen``), the egress and the audit units
+are listed in ``syn/config.mk`` and have not finished a layout. The scope lists, throttle,
+position, book, extractor, cancel builder and control units are listed and have not been laid out.
+
+Hold buffers on unit inputs
+---------------------------
+
+A unit laid out alone takes its inputs from ports with the block's 60 ps minimum input delay,
+while the propagated clock reaches its flops later (see Layout per unit). The flow therefore puts
+hold buffers on almost every input (4,490 in the checks unit), which the unit would
+not need in the block, where these paths start at flops on the same clock tree. On the worst setup
+path of the checks unit they added 492 ps in its first run (``make pnr UNIT=checks``), and on small
+units the flow's default cap on hold buffers is lifted (see Layout per unit). In the lookup the
+clock tree reaches the flops and macros about 600 ps after the clock port, and its hold buffers
+(17,083 in its second run, ``make pnr UNIT=lookup``) are what detailed placement could not place.
