@@ -545,7 +545,7 @@ same form. They change no rule of the specification.
      - Every Verilator build compiles through ccache in the build folder, the mutation baseline is
        built as the test builds are, so a mutant recompiles only the files its fault changes, and
        the test, static, mutation and coverage phases share one jobserver.
-     - ``.ci/run`` pinned to two cores, figures in Ortona-PTR, CI time.
+     - ``.ci/run`` pinned to two cores, figures in Sign-off, CI time.
    * - F2
      - ``book_full_size`` runs past its 600 s time-out on two cores, most of it in a final host
        read of all 196,608 entries of tables 9 and 12, and the book testbench compiles without
