@@ -32,6 +32,12 @@ unit_utilization_sequencer = 0.5
 # The lookup's macros split its rows, so the hold buffers of a unit laid out alone need more room.
 unit_utilization_lookup = 15
 
+# CTS balances the lookup's flops against the clock pins of its macros, so its tree is far deeper
+# than the default figure of syn/constraint.sdc. Its own figure is the smallest latency of its flops
+# at the fast corner after the clock tree step of make pnr UNIT=lookup (363 ps, against about
+# 590 ps at the slow corner).
+unit_clock_insertion_lookup = 360
+
 # table sizes of the reduced test build
 reduced_accounts = 256
 reduced_instruments = 1024
@@ -76,6 +82,7 @@ export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export POST_FINAL_REPORT_TCL = $(PTG_ROOT)/syn/layout_report.tcl
 export PRE_CTS_TCL = $(PTG_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PTG_ROOT)/syn/hold_repair.tcl
+export PTG_CLOCK_INSERTION = $(unit_clock_insertion_$(PTG_UNIT))
 endif
 
 PTG_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
