@@ -994,8 +994,8 @@ After a ``COMMIT`` written in cycle w, host writes to banked tables wait until t
 longer read (``STATUS.SHADOW_HOLD``). The hold lasts until every order-side message that sampled the
 old bank has read its tables, which takes 24 cycles, and until every report whose first beat came
 before w + 4 (and which so uses the old bank) has reached its ready cycle r_sched + T_R. By then the
-report has read its template, its session entry and, for a fill, its account config entry. A read of
-``STATUS`` in cycle r shows ``SHADOW_HOLD`` set when, for a ``COMMIT`` in some cycle w, r >= w + 1
+report has read its template, its session entry and, with ``RATIO_EN``, its account config entry.
+A read of ``STATUS`` in cycle r shows ``SHADOW_HOLD`` set when, for a ``COMMIT`` in some cycle w, r >= w + 1
 and either r <= w + 24 or r <= r_sched + T_R - 1 of a report whose first beat came before w + 4.
 
 The report part of the hold has no time limit. Reports may have gaps of any length, so a report
