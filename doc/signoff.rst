@@ -98,24 +98,21 @@ Review case T8). While such a write waits, every other table command answers ``S
 software checks ``STATUS.SHADOW_HOLD`` before a banked write when it may need the state tables
 meanwhile.
 
-The specification does not say whether a banked write waiting for the shadow hold takes a
-``PARITY_INJECT`` armed after its command was accepted, or only the next write to the table does.
-``gate_held_write_inject`` arms one in each of two holds, accepts either outcome, and checks that
-exactly one write stores inverted parity. It reads which one from ``ARM`` once ``TABLE_BUSY`` has
-cleared and then gives that outcome to the model, which otherwise applies an injection to a held
-write only when it was armed before the command. In the runs so far the held write took the
-injection both times, so the branch in which the next write takes it has not run. No test arms an
-injection while a write is held by a report.
-
-A ``COMMIT`` written while a banked write is busy after its hold has ended may flip the bank before
-or after the write lands, as the specification allows. ``gate_held_write_commit_race`` writes such
-a ``COMMIT`` 25, 26, 29 and 40 cycles after the one that held the write, checks that the entry is in
-exactly one bank, and reads both banks to learn which before the model takes that outcome. The
-specification does not say whether a write that lands after the flip also waits for the hold of
-that ``COMMIT``, so the test allows ``TABLE_BUSY`` until 64 cycles after the later hold. In the runs
-so far every write landed before the flip, so the other outcome has not run. In every other test
-the model takes one outcome itself, and those tests write ``COMMIT`` only with ``TABLE_BUSY`` clear
-or while the write is still held.
+Interface Specification, Shadow hold, fixes how a held banked write lands. It is released in the
+first cycle h after its command in which ``SHADOW_HOLD`` reads clear, takes a ``PARITY_INJECT``
+that is still armed for its table in h, and lands in the shadow bank of h, so a ``COMMIT`` written
+in h or later does not hold it and a ``COMMIT`` written while it is still held reloads the hold.
+The tests on this release do not yet check these rules exactly. ``gate_held_write_inject`` arms an
+injection in each of two holds, accepts either outcome, and checks that exactly one write stores
+inverted parity. It reads which one from ``ARM`` once ``TABLE_BUSY`` has cleared and gives that
+outcome to the model. In the runs so far the held write took the injection both times, as the rule
+says, and no test arms an injection while a write is held by a report.
+``gate_held_write_commit_race`` writes a ``COMMIT`` 25, 26, 29 and 40 cycles after the one that held
+the write, checks that the entry is in exactly one bank, and reads both banks to learn which before
+the model takes that outcome. It allows ``TABLE_BUSY`` until 64 cycles after the later hold. In the
+runs so far every write landed before the flip, as the rule says. In every other test the model
+takes one outcome itself, and those tests write ``COMMIT`` only with ``TABLE_BUSY`` clear or while
+the write is still held.
 
 The model's check of every ``STATUS`` read leaves ``SHADOW_HOLD`` out until 29 cycles after the
 last ``COMMIT``. ``gate_shadow_hold_status`` reads the bit in every cycle from the ``COMMIT`` to 29

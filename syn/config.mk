@@ -38,6 +38,13 @@ unit_utilization_lookup = 15
 # 590 ps at the slow corner).
 unit_clock_insertion_lookup = 360
 
+# The exposure's flops are balanced against its macros in the same way. Its figure is the smallest
+# latency of its tree at the fast corner in the final layout of its first run (226 ps, against
+# about 460 ps at its flops at the slow corner). That run missed hold by 6 ps at the fast corner on
+# a path into a macro after routing, so its hold repair keeps a margin.
+unit_clock_insertion_exposure = 225
+unit_hold_margin_exposure = 20
+
 # table sizes of the reduced test build
 reduced_accounts = 256
 reduced_instruments = 1024
@@ -83,6 +90,9 @@ export POST_FINAL_REPORT_TCL = $(PTG_ROOT)/syn/layout_report.tcl
 export PRE_CTS_TCL = $(PTG_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PTG_ROOT)/syn/hold_repair.tcl
 export PTG_CLOCK_INSERTION = $(unit_clock_insertion_$(PTG_UNIT))
+ifneq ($(unit_hold_margin_$(PTG_UNIT)),)
+export HOLD_SLACK_MARGIN = $(unit_hold_margin_$(PTG_UNIT))
+endif
 endif
 
 PTG_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
