@@ -533,25 +533,53 @@ Layout per unit
 The block is too large for one layout run, so ``make pnr UNIT=<unit>`` lays out one top-level unit
 alone with the stock OpenROAD flow on ASAP7. Every unit is laid out from the one ``syn/config.mk``
 and the one ``syn/constraint.sdc``. The top of ``syn/config.mk`` lists the units with their top
-module, any top parameters and, where it differs from 30%, the core utilization. The unit's
-interface ports stay ports of the layout (slang ``--allow-toplevel-iface-ports``) and get the
-block's port budgets: inputs arrive 60 ps to 640 ps after the clock edge, and outputs are held 0 ps
-and must arrive 640 ps before the next edge, at a 2,560 ps clock. The SDC has no timing exception.
-The kill unit (152,250 cells alone at default sizes) and the lookup (232 macros at default sizes)
-are laid out at the reduced sizes of the gate tests, which ``syn/config.mk`` gives as their top
-parameters. The units past 40,000 cells at default sizes are described under Sizes of the large
-units.
+module, any top parameters and, where it differs from the default, the core utilization, the port
+clock latency and the hold repair margin. The unit's interface ports stay ports of the layout
+(slang ``--allow-toplevel-iface-ports``) and get the block's port budgets: inputs arrive 60 ps to
+640 ps after the clock edge, and outputs are held 0 ps and must arrive 640 ps before the next edge,
+at a 2,560 ps clock. The SDC has no timing exception. The kill unit (152,250 cells alone at default
+sizes) and the lookup (232 macros at default sizes) are laid out at the reduced sizes of the gate
+tests, which ``syn/config.mk`` gives as their top parameters.
 
 At the end of the run ``scripts/pnr_report.py`` reads the final reports: worst setup and hold slack
 at the slow (WC) and fast (BC) corners after extraction, unrouted nets and the detailed router's
 violation count. It fails on a missing report, a figure it cannot parse, negative slack, an
 unrouted net or a router violation.
 
+Port timing
+~~~~~~~~~~~
+
+In the block every unit port is driven or read by a flop of another unit on the same clock tree.
+A unit laid out alone instead sees its ports, so the port budgets are given against a virtual
+clock (``port_clk``) whose source latency stands for the clock tree's insertion delay. The default
+figure is 120 ps, the smallest latency of the hold line's clock tree at the fast corner after its
+clock tree step (121 ps, against 199 to 228 ps at the slow corner). The smallest figure is taken so
+that no input gets more hold margin than the block gives it. Until the tree is built, ``clk``
+carries the same figure as ideal latency, so timing with ideal clocks (``make sta``,
+``make sta-unit``) is unchanged: ``make sta-unit UNIT=framer`` gives the same worst slack and
+failing endpoints under both port models. CTS balances the flops of the lookup and the exposure
+against the clock pins of their macros, so their trees run far deeper, and each takes the smallest
+latency of its own tree at the fast corner from its first run: 360 ps for the lookup and 225 ps for
+the exposure.
+
+Before this model the port delays were given against ``clk`` itself, so every input arrived 60 ps
+after the clock port while the propagated clock reached the unit's flops 200 to 600 ps later, and
+the flow put hold buffers on nearly every input (4,490 in the checks unit, 17,083 in the lookup).
+The verdict, framer, hold line, sequencer and notice units passed with that earlier model, and
+their rows below are its figures. The framer and the notice were run again with the earlier model
+on the current flow and gave the same figures to the tenth of a picosecond. ``syn/hold_repair.tcl``
+lifts the flow's cap on hold buffers for the clock tree and global routing steps, because the
+verdict unit stopped at that cap (729 buffers) with the earlier model.
+
+Results
+~~~~~~~
+
 .. list-table:: Layout per unit, ``make pnr UNIT=<unit>``
    :header-rows: 1
 
    * - Unit
      - Sizes
+     - Port clock latency
      - Cells
      - Macros
      - Utilization
@@ -565,6 +593,7 @@ unrouted net or a router violation.
      - Result
    * - ``verdict``
      - default
+     - earlier
      - 2,514
      - 0
      - 40.1%
@@ -574,10 +603,11 @@ unrouted net or a router violation.
      - +32.2 ps
      - 0
      - 0
-     - 3,057 s
+     - 3,057 s, one thread
      - passed
    * - ``framer``
      - default, order side
+     - earlier
      - 963
      - 0
      - 37.7%
@@ -587,10 +617,11 @@ unrouted net or a router violation.
      - +31.4 ps
      - 0
      - 0
-     - 797 s
+     - 201 s
      - passed
    * - ``hold_line``
      - default
+     - earlier
      - 13,401
      - 0
      - 31.4%
@@ -600,10 +631,11 @@ unrouted net or a router violation.
      - +29.4 ps
      - 0
      - 0
-     - 9,901 s
+     - 9,901 s, one thread
      - passed
    * - ``sequencer``
      - default
+     - earlier
      - 527
      - 0
      - 0.9%
@@ -613,10 +645,11 @@ unrouted net or a router violation.
      - +32.3 ps
      - 0
      - 0
-     - 5,078 s
+     - 5,078 s, one thread
      - passed
    * - ``notice``
      - default
+     - earlier
      - 6,694
      - 0
      - 32.0%
@@ -626,91 +659,176 @@ unrouted net or a router violation.
      - +26.0 ps
      - 0
      - 0
-     - 2,742 s
+     - 480 s
      - passed
-   * - ``lookup``
+   * - ``checks``
+     - default
+     - 120 ps
+     - 29,278
+     - 0
+     - 31.5%
+     - +440.2 ps
+     - +57.8 ps
+     - +1,204.0 ps
+     - +25.7 ps
+     - 0
+     - 0
+     - 1,172 s
+     - passed
+   * - ``lookup``, first run
      - 256 accounts, 1,024 instruments
+     - 120 ps
      - 8,274
      - 14
      - 15%
-     - no setup violation at the clock tree step
+     - none at the clock tree step
      -
      -
      -
      -
      -
-     - 1,330 s
-     - detailed placement failed, see below
-   * - ``checks``
+     - 646 s
+     - detailed placement failed at the clock tree step, 9 of 11,858 hold buffers unplaced
+   * - ``lookup``, second run
+     - 256 accounts, 1,024 instruments
+     - 360 ps
+     - 8,274
+     - 14
+     - 15%
+     - none at the clock tree step
+     - +0.01 after hold repair at the clock tree step
+     -
+     -
+     -
+     -
+     - 888 s
+     - detailed placement failed in global routing, 2 of 104 slew buffers unplaced
+   * - ``exposure``, first run
      - default
-     - 29,278
+     - 120 ps
+     - 21,349
+     - 12
+     - 31.1%
+     - +166.5 ps
+     - +73.1 ps
+     - +1,005.1 ps
+     - -6.0 ps
      - 0
-     - 33% after global routing
-     - +412.2 ps after global routing
-     - 0 violations after global routing
-     -
-     -
-     -
-     -
-     -
-     - detailed routing stopped, see below
+     - 0
+     - 2,840 s
+     - failed, hold at BC
+   * - ``egress``
+     - default
+     - 120 ps
+     - 29,483
+     - 0
+     - 31.0%
+     - +537.0 ps
+     - +67.3 ps
+     - +981.9 ps
+     - +47.0 ps
+     - 0
+     - 0
+     - 1,357 s
+     - passed
+   * - ``kill``
+     - 256 accounts
+     - 120 ps
+     - 29,264
+     - 0
+     - 30.8%
+     - +244.9 ps
+     - +60.0 ps
+     - +778.6 ps
+     - +37.4 ps
+     - 0
+     - 0
+     - 1,693 s
+     - passed
+   * - ``audit``
+     - default
+     - 120 ps
+     - 25,994
+     - 0
+     - 31.3%
+     - +510.3 ps
+     - +72.0 ps
+     - +1,103.0 ps
+     - +50.5 ps
+     - 0
+     - 0
+     - 1,267 s
+     - passed
 
 Cells are counted after synthesis of the unit alone, and utilization is that of the final layout
-(cells, hold buffers and macros over the core area). Wall times are taken on a shared 8-core machine
-with one flow thread (``make pnr UNIT=<unit> JOBS=1``), and every row is measured by ``make pnr
-UNIT=<unit>``.
+(cells, hold buffers and macros over the core area). Wall times are those of one run with eight flow
+threads on an 8-core machine with no other heavy run beside it, except the rows marked one thread,
+which ran on a shared machine. Every row is measured by ``make pnr UNIT=<unit>``. The largest flow
+process peaked at 11.1 GB for the checks unit, 11.8 GB for the egress, 12.3 GB for the kill unit,
+11.5 GB for the audit unit and 17.2 GB for the exposure.
 
-Hold repair of a unit laid out alone needs more buffers than the flow allows by default, because
-every input arrives 60 ps after the clock port while the propagated clock reaches the flops about
-290 ps later. The verdict unit stopped at the clock tree step with 729 hold buffers, the default
-cap, and 360 endpoints still failing, so ``syn/hold_repair.tcl`` lifts the cap for the clock tree
-and global routing steps. The constraints are unchanged.
+With the virtual clock the hold buffers fell to 841 in the checks unit (4,490 with the earlier
+model), 133 in the egress (893), 329 in the kill unit (861) and 16 in the audit unit. The lookup's
+second run took 5,398 (17,083 in the earlier model's second run). The exposure's first run, at the
+default figure, still took 14,418, because its flops sit about 460 ps down its tree at the slow
+corner.
 
-The first run of the checks unit had not finished detailed routing after two hours. After global
-routing its worst setup slack at WC was -3.7 ps, on the negation of the account's maximum notional
-from the input ``config_in.account`` (640 ps input delay) through 28 OR-dominated gates and 16
-buffers, fifteen of them hold buffers that cost 492 ps (see Hold buffers on unit inputs). The RTL
-now negates the limit one stage later, from a register. In the second run the worst setup slack
-after global routing was +412.2 ps with no hold violation, and detailed routing was stopped twice
-by the machine running out of memory (about 9.5 GB for the router, beside a full-size synthesis,
-two CI runs and another layout), in its second iteration with 3,324 violations left and falling.
-Both runs are the two attempts, so the checks unit is listed with that figure in Ortona-PTR, Known
-issues.
+The lookup missed in both runs on this model. In the first run, at 120 ps, hold repair at the clock
+tree step inserted 11,858 buffers and nine of them found no place. In the second run, at its own 360
+ps, the clock tree step found no setup violation and repaired hold to +0.01 ps with 5,398 buffers,
+and then two of the 104 buffers that global routing added for slew found no place within the
+detailed placer's reach. Both runs are the two attempts, so the lookup is listed in Ortona-PTR,
+Known issues, with the second run as its best figure.
 
-The kill unit at 256 accounts (29,306 cells then, 29,264 on the current RTL) reached +203.8 ps
-worst setup slack at WC after global routing, with no hold violation, in its first run, whose
-detailed routing was stopped so that CI runs had the machine. In its second and third runs the
-detailed router was killed when the machine ran out of memory, at 8.3 GB and at 9.3 GB, beside a
-full-size synthesis, other layouts and the tests. The third run reached +272.6 ps worst setup slack
-at WC after global routing with 861 hold buffers and no hold violation, and its router had 5,002
-violations left at 80% of its first pass when it was killed. The two runs that failed are the two
-attempts, so the kill unit is listed in Ortona-PTR, Known issues. The exposure unit (21,349 cells
-and 12 macros at default sizes) reached +0.35 ps worst setup slack at WC after global routing in
-its first run, with 8,470 hold buffers and no hold violation, and its detailed router was stopped
-at 11.1 GB in its first pass, when the machine had no memory left for a CI run. The egress unit
-(29,483 cells) reached +370.4 ps worst setup slack at WC after global routing in its first run,
-with 893 hold buffers and no hold violation, and its detailed router, at 9.2 GB, still had 4,285
-violations in its second pass when the run was stopped for want of time. The sequencer's first run
-stopped at pin placement, because its 4,761 interface pins do not fit the die that its few cells
-need, so its core utilization is set to 0.5%, and its second run passed.
+The exposure's first run routed with no violation and met setup at both corners and hold at WC, but
+missed hold at BC by 6.0 ps on a path from a flop into a macro, which hold repair had left at +0.06
+ps before routing. Its second run, with its own 225 ps figure and a 20 ps hold repair margin
+(``syn/config.mk``), has not been run yet.
 
-The lookup's first run at 30% failed detailed placement after 10,034 hold buffers, so it is laid
-out at 15%. In its second run the clock tree step found no setup violation and 1,768 endpoints with
-hold violations, the worst -606.6 ps on the host write inputs. Hold repair inserted 17,083 buffers
-and reached +0.02 ps, and then 55 of the 27,566 cells found no place within the detailed placer's
-reach, so the run stopped there. Both runs are the two attempts, so the lookup is listed in
-Ortona-PTR, Known issues. The exposure, the walker (``cancel_gen``), the egress and the audit units
-are listed in ``syn/config.mk`` and have not finished a layout. The scope lists, throttle,
-position, book, extractor, cancel builder and control units are listed and have not been laid out.
+Earlier attempts with the earlier port model are not counted as attempts of this model. The
+checks unit reached +412.2 ps after global routing and the kill unit +272.6 ps, and both had
+their detailed routing stopped when the shared machine ran out of memory. The egress reached
++370.4 ps and the exposure +0.35 ps after global routing before their routing was stopped. The
+lookup failed detailed placement at 30% and at 15% core utilization with 10,034 and 17,083 hold
+buffers.
 
-Hold buffers on unit inputs
----------------------------
+Units not laid out
+~~~~~~~~~~~~~~~~~~
 
-A unit laid out alone takes its inputs from ports with the block's 60 ps minimum input delay,
-while the propagated clock reaches its flops later (see Layout per unit). The flow therefore puts
-hold buffers on almost every input (4,490 in the checks unit), which the unit would
-not need in the block, where these paths start at flops on the same clock tree. On the worst setup
-path of the checks unit they added 492 ps in its first run (``make pnr UNIT=checks``), and on small
-units the flow's default cap on hold buffers is lifted (see Layout per unit). In the lookup the
-clock tree reaches the flops and macros about 600 ps after the clock port, and its hold buffers
-(17,083 in its second run, ``make pnr UNIT=lookup``) are what detailed placement could not place.
+Six units stay past 40,000 cells at their smallest build, so none of them is laid out. A smaller
+layout of any of them needs a split of its own RTL, and the router took about 18 GB at 60,000 cells
+on the 24 GB machines used here. Their timing figure is that of the whole block after synthesis
+(Timing after synthesis): no endpoint of the block is below +448.1 ps at the slow corner with ideal
+clocks, so none of these units is either. That figure has no placement, wires or clock tree.
+
+.. list-table:: Units not laid out
+   :header-rows: 1
+
+   * - Unit
+     - Smallest build
+     - Cells
+     - Measured by
+   * - ``throttle``
+     - 256 accounts
+     - 58,600
+     - ``make synth-unit UNIT=throttle``
+   * - ``position``
+     - 256 accounts, 1,024 instruments, 64 buckets
+     - 76,883
+     - ``make synth-unit UNIT=position``
+   * - ``book``
+     - default (the reduced run was stopped in technology mapping)
+     - 198,810
+     - ``make synth-units``
+   * - ``extractor``
+     - default, no parameter shrinks it
+     - 67,520
+     - ``make synth-units``
+   * - ``cancel_builder``
+     - default, no parameter shrinks it
+     - 81,313
+     - ``make synth-units``
+   * - ``control``
+     - default, no parameter shrinks it
+     - 246,708
+     - ``make synth-units``

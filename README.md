@@ -134,6 +134,7 @@ inside the repository, so `FLOW_DIR` or `BUILD_DIR` must name a folder elsewhere
 | Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement (Sign-off, Timing after synthesis) | 0 or more at 2,560 ps | +448.1 ps, 0 of 200,690 endpoints failing | `make synth`, `make sta` |
 | Top-level test on the reduced-size netlist, against the reference model (Sign-off, Netlist checks) | passes | `gate_random_1` passed: 2,650 messages, every verdict, notice, audit record and egress beat equal to the model | `make netlist-sim` |
 | Control outputs of the reduced-size netlist after a reset of one edge from X (Sign-off, Netlist checks) | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it | `make netlist-reset` |
+| Layout of each unit under 40,000 cells alone, port budgets against a virtual clock with the clock tree's insertion delay (Sign-off, Layout per unit) | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | passed: checks, egress, kill (256 accounts) and audit. Missed: lookup after two runs, exposure after one run (hold -6.0 ps at the fast corner). Not run: walker (cancel_gen, running), scope lists. Passed with the earlier port timing: verdict, framer, hold line, sequencer and notice | `make pnr UNIT=<unit>` |
 | Line coverage of the RTL units, whole block | 90% | 100.0%, 911 of 911 points (11 lines and the branches of 1 line left out with reasons), merged over the 154 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
 | Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,335 of 1,336 points, same run | `make ci` (coverage phase) |
 | Cover points of the test plan hit | all | 84 of 84, same run | `make ci` (coverage phase) |
@@ -146,33 +147,35 @@ in Sign-off, Checks against the reference model.
 
 ## Known issues
 
-- After a list parity error a session or account pass over a full book scans every order-store slot and runs at 25 to 230 cycles per cancel instead of 8; a global scan keeps the rate, and a fix needs a record of live slots per scope (`cancel_gen_scan_scope`, a known-issue test of `make test`; Design Review, case W4).
-- Each pass keeps one cancel every 8 cycles, but separate passes follow one another at the walker's turnaround, 25.0 cycles per pass for 32 account passes of one order each; the specification sets no interval between passes (`gate_cancel_rate`).
-- Kill requests that find the 32-place request queue full join an overflow set released with the rule of its newest request, so they wait for later writes; at one write every second cycle this needs the drain to hold a request 67 cycles or more after its write (`kill_1`, `kill_2`; Design Review, case T16).
-- A report that stops in mid-message holds the report-side shadow hold, and with it a banked table write, until its `tlast` or reset, and every other table command answers `SLVERR` meanwhile, as Interface Specification, Shadow hold states (`gate_report_hold_commit`; Sign-off, Held writes and the shadow hold).
-- During a pass the ingress slows to what the egress and audit stream leave, about one 48-byte message in 13 cycles at full load, and a cancel image of 57 bytes or more holds released messages back until the pass ends, as Interface Specification, Kill and mass cancel states (`gate_cancel_rate`, `gate_cancel_long_image`).
-- Timing of the whole block is measured after synthesis only, without placement, wire delay or a clock tree (`make synth`, `make sta`, about two and a half hours); only the verdict, framer, hold line, sequencer and notice units have passed a layout (`make pnr`; Sign-off, Layout per unit).
-- Five units stay past 40,000 cells alone, the throttle, position, extractor, cancel builder and control, because package constants rather than top parameters set most of their logic (`make synth-unit`; Sign-off, Sizes of the large units).
-- The kill unit at 256 accounts has not finished a layout after two attempts, its detailed router out of memory both times (8.3 GB and 9.3 GB on a shared 23 GB machine); best +272.6 ps worst setup slack at WC after global routing, no hold violation (`make pnr UNIT=kill`; Sign-off, Layout per unit).
-- The exposure unit's first layout run was stopped in detailed routing for want of memory, at +0.35 ps after global routing, and the egress unit's for want of time, at +370.4 ps (`make pnr UNIT=exposure`, `make pnr UNIT=egress`; Sign-off, Layout per unit).
-- The checks unit has not finished a layout after two attempts, its detailed routing stopped twice when the machine ran out of memory; best +412.2 ps worst setup slack at WC after global routing, no hold violation (`make pnr UNIT=checks`; Sign-off, Layout per unit).
-- The lookup has not finished a layout after two attempts, at 30% and 15% core utilization: detailed placement found no place for some hold buffers; best no setup violation and hold repaired to +0.02 ps with 17,083 buffers, 55 of them unplaced (`make pnr UNIT=lookup`; Sign-off, Layout per unit, and Sign-off, Hold buffers on unit inputs).
-- `make netlist-sim` and `make netlist-reset` passed one after the other on one netlist but not yet as one `make netlist-test`, because Icarus needs about 8.5 GB; the conversion of the whole netlist is checked only by the simulation (Sign-off, Netlist checks).
-- In the reset check from X all 85 macros see unknown `ce_in`, `we_in` and `addr_in` at the reset edge itself, so a real macro may write one unknown row, which the init sweep overwrites; resets longer than one edge have not been run (`make netlist-reset`; Sign-off, Unknown macro controls at the reset edge).
-- A unit laid out alone gets hold buffers on almost every input (4,490 in the checks unit) that it would not need in the block, because its inputs arrive from ports 60 ps after the clock port, before the clock reaches its flops (`make pnr UNIT=checks`; Sign-off, Hold buffers on unit inputs).
-- The template and session read selects that the extractors drive into the table access are single wires with about 3,300 loads; they pass with 1.5 ns of slack after synthesis, but placement may change that (`make synth`, `make sta`).
-- `.ci/run` pinned to two cores takes 69.4 minutes at best and 86.8 minutes on the current list of 155 tests on a loaded machine, far past the ten minutes aimed at, though inside the 120 minutes a CI run may take (`.ci/run`; Sign-off, CI time).
-- A make still alive 10 s after its mutant or test build ran into its wall-clock limit is killed, its jobserver tokens are lost, and the rest of `make ci` runs with fewer jobs (`make ci`; Sign-off, Time limits).
-- State read-back is compared with the model in full only at reduced table sizes; at default sizes the tests read samples, because a full read takes far longer than CI allows (`gate_state_random_default`; Sign-off, State read-back at default sizes).
-- At default sizes `book_full_size` compares every entry of tables 9 and 12 in the RAM models, but reads through the host port only the written entries and 2,000 random others per table (`book_full_size`; Sign-off, State read-back at default sizes).
-- The mass-cancel tests check the exact set of cancelled orders only with in-scope orders quiet during a pass, the scan's parity events as a range, and the ingress hold for audit room only as a count (`gate_cancel_*`, `gate_cancel_marks_parity`; Sign-off, Mass-cancel checks).
-- Parity errors in the book index, the order store, the free list and the walker's record cannot be injected at the ports; the tests force them in the RAM models or through a checker bound into the free list (for example `gate_cancel_store_parity`, `gate_free_list_parity`).
-- Under the race rule the gate may apply a report or count it as unknown; `gate_race_unknown` accepts either outcome and checks the counters and state against the one chosen (Interface Specification, State and commit order).
-- The equivalence proofs of m021, m025 and m042 run at small sizes or the design's queue depth, with inputs kept to the rules of the enclosing unit; the bank bit that m042 changes is never read by the throttle's account store (`make mutants-equiv`; Mutants, Equivalence proofs).
-- The free-list and egress proofs are bounded (depths 40, 40 and 18 after reset), and no proof covers liveness, a second reset, parity errors or the egress drain strobes (`make formal`; Formal Proofs, Limits).
-- One branch of the cancel builder (its lead held at its floor) is reached by no test, because the floor needs 2^30 cycles without a take, 2.75 s of operation; it is not excluded (`make coverage-report`; Test Plan, Coverage holes).
-- After a long egress stall overdue cancels leave back to back and then at the pace of the audit records; the specification fixes no exact cycle, so the test checks bounds only (`gate_cancel_long_stall`; Sign-off, Mass-cancel checks).
-- Whether a banked write waiting for the shadow hold takes a `PARITY_INJECT` armed after its command is unspecified; the test accepts either outcome, only one has run, and no test arms one while a report holds a write (`gate_held_write_inject`; Sign-off, Held writes and the shadow hold).
-- A `COMMIT` written while a banked write is busy after its hold may flip the bank before or after the write lands; the test accepts either, only "before" has run, and whether a later write waits for that hold is unspecified (`gate_held_write_commit_race`; Sign-off, Held writes and the shadow hold).
-- The model's check of `STATUS` reads leaves `SHADOW_HOLD` out until 29 cycles after the last `COMMIT`; only two tests check the bit there, with no order or report in flight (`gate_shadow_hold_status`, `gate_held_write_hold_edge`; Sign-off, Held writes and the shadow hold).
-- No directed kill unit test releases the overflow set during an account search; only the random request streams reach overflow releases (`kill_1`, `kill_2`).
+Release 1.0 is not declared yet. Its sign-off still lacks a full-size `make synth` and `make sta`
+run and one `make netlist-test` run of the release RTL, and the layouts listed below.
+
+- After a list parity error a session or account pass over a full book scans every order-store slot, at 25 to 230 cycles per cancel instead of 8, because only the lists record the slots of a scope (`cancel_gen_scan_scope`, a known-issue test of `make test`, Design Review W4).
+- Separate passes follow one another at the walker's turnaround, 25.0 cycles per pass for 32 account passes of one order each, and the specification sets no interval between passes (`gate_cancel_rate`).
+- Kill requests that find the 32-place request queue full wait in an overflow set for the release of its newest request, which at one write every second cycle needs a request still queued 68 cycles after its write (`kill_1`, `kill_2`, Design Review T16).
+- A report that stops in mid-message keeps the shadow hold, and with it a held banked write, until its `tlast` or reset, as the specification states, and other table commands answer `SLVERR` meanwhile (`gate_report_hold_commit`, Sign-off, Held writes and the shadow hold).
+- During a pass the ingress slows to about one 48-byte message in 13 cycles at full load, and a cancel image of 57 bytes or more holds released messages until the pass ends, as the specification states (`gate_cancel_rate`, `gate_cancel_long_image`).
+- The lookup missed its layout in both runs on the corrected port timing, because detailed placement found no place for a few of its hold or slew buffers. Its best run met setup and repaired hold to +0.01 ps at the clock tree step (`make pnr UNIT=lookup`, Sign-off, Layout per unit).
+- The exposure's first layout missed hold at the fast corner by 6.0 ps on a path into a macro, and its second run, with its own port latency and a hold repair margin, has not been made (`make pnr UNIT=exposure`, Sign-off, Layout per unit).
+- The walker (`cancel_gen`) has no finished layout yet (`make pnr UNIT=cancel_gen`).
+- The scope lists have not been laid out, for want of time in the runs so far (`make pnr UNIT=scope_lists`).
+- Six units stay past 40,000 cells at their smallest build and are not laid out, because a smaller layout needs a split of their RTL. Their timing figure is the whole block's after synthesis (`make synth-unit`, Sign-off, Units not laid out).
+- The verdict, framer, hold line, sequencer and notice layouts were measured with the earlier port timing, which gave every input its budget from the clock port rather than from a clock tree (`make pnr`, Sign-off, Port timing).
+- Timing of the whole block is measured after synthesis only, without placement, wire delay or a clock tree, because the block is laid out unit by unit (`make synth`, `make sta`, Sign-off, Timing after synthesis).
+- The template and session read selects that the extractors drive into the table access are single wires with about 3,300 loads, which pass with 1.5 ns of slack after synthesis but have not been placed (`make synth`, `make sta`).
+- `make netlist-sim` and `make netlist-reset` passed one after the other on one netlist of the current RTL, not yet as one `make netlist-test`, because Icarus needs about 8.5 GB beside other runs (Sign-off, Netlist checks).
+- In the reset check from X all 85 macros see unknown `ce_in`, `we_in` and `addr_in` at the reset edge itself, so a real macro may write one unknown row, which the init sweep overwrites, and resets longer than one edge have not been run (`make netlist-reset`, Sign-off, Unknown macro controls at the reset edge).
+- `.ci/run` pinned to two cores takes 69.4 minutes at best and 86.8 minutes on a loaded machine, far past the ten minutes aimed at, because three top-level builds and the top-level runs take most of 8,100 CPU seconds (`.ci/run`, Sign-off, CI time).
+- A make still alive 10 s after its build or mutant run hit its wall-clock limit is killed, and the jobserver tokens it held are lost for the rest of `make ci` (Sign-off, Time limits).
+- State read-back at default sizes covers samples only, because a full host read of the book takes far longer than CI allows (`gate_state_random_default`, `book_full_size`, Sign-off, State read-back at default sizes).
+- The mass-cancel tests check the exact set of cancelled orders only with in-scope orders quiet during a pass, because the visit cycle is not visible at the ports (`gate_cancel_*`, Sign-off, Mass-cancel checks).
+- After a long egress stall the tests bound the departure of overdue cancels rather than predict each cycle, because the specification fixes no exact cycle (`gate_cancel_long_stall`).
+- Parity errors in the book index, the order store, the free list and the walker's record cannot be injected at the ports, so the tests force them in the RAM models or through a bound checker (`gate_cancel_store_parity`, `gate_free_list_parity`).
+- Under the race rule the gate may apply a report or count it as unknown, so the tests accept either outcome and check the state against the one taken (`gate_race_unknown`).
+- The specification now fixes how a held banked write takes a late `PARITY_INJECT` and which bank it lands in when a later `COMMIT` flips the bank, but the tests still accept either outcome and read the gate's choice (`gate_held_write_inject`, `gate_held_write_commit_race`, Sign-off, Held writes and the shadow hold).
+- The model checks `SHADOW_HOLD` in `STATUS` reads only from 29 cycles after the last `COMMIT`, and two tests check it inside the hold with no order or report in flight (`gate_shadow_hold_status`, `gate_held_write_hold_edge`).
+- Design Review case S4 (a report's key deleted and inserted again between its prefetch and its commit) is reached by no test, and the tests named for S1, S6, T1, T4 and T6 reach their cases only in part, as the Design Review states row by row.
+- No directed kill unit test releases the overflow set during an account search, which only the random request streams reach (`kill_1`, `kill_2`).
+- The equivalence proofs of mutants m021, m025 and m042 run at small sizes with the inputs kept to the enclosing unit's rules (`make mutants-equiv`, Mutants, Equivalence proofs).
+- The free-list and egress proofs are bounded (depths 40, 40 and 18), and no proof covers liveness, a second reset, parity errors or the egress drain strobes (`make formal`, Formal Proofs, Limits).
+- One branch of the cancel builder, its lead held at its floor, is reached by no test, because it needs 2^30 cycles without a take (`make coverage-report`, Test Plan, Coverage holes).
