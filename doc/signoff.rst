@@ -563,13 +563,13 @@ latency of its own tree at the fast corner from its first run: 360 ps for the lo
 the exposure.
 
 Before this model the port delays were given against ``clk`` itself, so every input arrived 60 ps
-after the clock port while the propagated clock reached the unit's flops 200 to 600 ps later, and
-the flow put hold buffers on nearly every input (4,490 in the checks unit, 17,083 in the lookup).
-The verdict, framer, hold line, sequencer and notice units passed with that earlier model, and
-their rows below are its figures. The framer and the notice were run again with the earlier model
-on the current flow and gave the same figures to the tenth of a picosecond. ``syn/hold_repair.tcl``
-lifts the flow's cap on hold buffers for the clock tree and global routing steps, because the
-verdict unit stopped at that cap (729 buffers) with the earlier model.
+after the clock port while the propagated clock reached the unit's flops hundreds of picoseconds
+later, and the flow put hold buffers on nearly every input (4,490 in the checks unit, 17,083 in the
+lookup). The verdict, framer, hold line, sequencer and notice units passed with that earlier model,
+and their rows below are its figures. The framer and the notice were run again with the earlier
+model on the current flow and gave the same figures to the tenth of a picosecond.
+``syn/hold_repair.tcl`` lifts the flow's cap on hold buffers for the clock tree and global routing
+steps, because the verdict unit stopped at that cap (729 buffers) with the earlier model.
 
 Results
 ~~~~~~~
@@ -759,19 +759,33 @@ Results
      - 0
      - 1,267 s
      - passed
+   * - ``cancel_gen``
+     - default
+     - 120 ps
+     - 31,189
+     - 8
+     - 32.8%
+     - +640.5 ps
+     - +71.4 ps
+     - +1,104.5 ps
+     - +6.4 ps
+     - 0
+     - 0
+     - 2,021 s
+     - passed
 
 Cells are counted after synthesis of the unit alone, and utilization is that of the final layout
 (cells, hold buffers and macros over the core area). Wall times are those of one run with eight flow
 threads on an 8-core machine with no other heavy run beside it, except the rows marked one thread,
 which ran on a shared machine. Every row is measured by ``make pnr UNIT=<unit>``. The largest flow
 process peaked at 11.1 GB for the checks unit, 11.8 GB for the egress, 12.3 GB for the kill unit,
-11.5 GB for the audit unit and 17.2 GB for the exposure.
+11.5 GB for the audit unit, 16.9 GB for the walker and 17.2 GB for the exposure.
 
 With the virtual clock the hold buffers fell to 841 in the checks unit (4,490 with the earlier
 model), 133 in the egress (893), 329 in the kill unit (861) and 16 in the audit unit. The lookup's
 second run took 5,398 (17,083 in the earlier model's second run). The exposure's first run, at the
 default figure, still took 14,418, because its flops sit about 460 ps down its tree at the slow
-corner.
+corner, and the walker (eight macros) took 5,840 and passed.
 
 The lookup missed in both runs on this model. In the first run, at 120 ps, hold repair at the clock
 tree step inserted 11,858 buffers and nine of them found no place. In the second run, at its own 360
@@ -781,9 +795,8 @@ detailed placer's reach. Both runs are the two attempts, so the lookup is listed
 Known issues, with the second run as its best figure.
 
 The exposure's first run routed with no violation and met setup at both corners and hold at WC, but
-missed hold at BC by 6.0 ps on a path from a flop into a macro, which hold repair had left at +0.06
-ps before routing. Its second run, with its own 225 ps figure and a 20 ps hold repair margin
-(``syn/config.mk``), has not been run yet.
+missed hold at BC by 6.0 ps on a path from a flop into a macro. Its second run, with its own 225 ps
+figure and a 20 ps hold repair margin (``syn/config.mk``), has not been run yet.
 
 Earlier attempts with the earlier port model are not counted as attempts of this model. The
 checks unit reached +412.2 ps after global routing and the kill unit +272.6 ps, and both had

@@ -134,7 +134,7 @@ inside the repository, so `FLOW_DIR` or `BUILD_DIR` must name a folder elsewhere
 | Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement (Sign-off, Timing after synthesis) | 0 or more at 2,560 ps | +448.1 ps, 0 of 200,690 endpoints failing | `make synth`, `make sta` |
 | Top-level test on the reduced-size netlist, against the reference model (Sign-off, Netlist checks) | passes | `gate_random_1` passed: 2,650 messages, every verdict, notice, audit record and egress beat equal to the model | `make netlist-sim` |
 | Control outputs of the reduced-size netlist after a reset of one edge from X (Sign-off, Netlist checks) | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it | `make netlist-reset` |
-| Layout of each unit under 40,000 cells alone, port budgets against a virtual clock with the clock tree's insertion delay (Sign-off, Layout per unit) | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | passed: checks, egress, kill (256 accounts) and audit. Missed: lookup after two runs, exposure after one run (hold -6.0 ps at the fast corner). Not run: walker (cancel_gen, running), scope lists. Passed with the earlier port timing: verdict, framer, hold line, sequencer and notice | `make pnr UNIT=<unit>` |
+| Layout of each unit under 40,000 cells alone, port budgets against a virtual clock with the clock tree's insertion delay (Sign-off, Layout per unit) | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | passed: checks, egress, kill (256 accounts), audit and walker (`cancel_gen`). Missed: lookup after two runs, exposure after one run (hold -6.0 ps at the fast corner). Not run: scope lists. Passed with the earlier port timing: verdict, framer, hold line, sequencer and notice | `make pnr UNIT=<unit>` |
 | Line coverage of the RTL units, whole block | 90% | 100.0%, 911 of 911 points (11 lines and the branches of 1 line left out with reasons), merged over the 154 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
 | Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,335 of 1,336 points, same run | `make ci` (coverage phase) |
 | Cover points of the test plan hit | all | 84 of 84, same run | `make ci` (coverage phase) |
@@ -157,7 +157,6 @@ run and one `make netlist-test` run of the release RTL, and the layouts listed b
 - During a pass the ingress slows to about one 48-byte message in 13 cycles at full load, and a cancel image of 57 bytes or more holds released messages until the pass ends, as the specification states (`gate_cancel_rate`, `gate_cancel_long_image`).
 - The lookup missed its layout in both runs on the corrected port timing, because detailed placement found no place for a few of its hold or slew buffers. Its best run met setup and repaired hold to +0.01 ps at the clock tree step (`make pnr UNIT=lookup`, Sign-off, Layout per unit).
 - The exposure's first layout missed hold at the fast corner by 6.0 ps on a path into a macro, and its second run, with its own port latency and a hold repair margin, has not been made (`make pnr UNIT=exposure`, Sign-off, Layout per unit).
-- The walker (`cancel_gen`) has no finished layout yet (`make pnr UNIT=cancel_gen`).
 - The scope lists have not been laid out, for want of time in the runs so far (`make pnr UNIT=scope_lists`).
 - Six units stay past 40,000 cells at their smallest build and are not laid out, because a smaller layout needs a split of their RTL. Their timing figure is the whole block's after synthesis (`make synth-unit`, Sign-off, Units not laid out).
 - The verdict, framer, hold line, sequencer and notice layouts were measured with the earlier port timing, which gave every input its budget from the clock port rather than from a clock tree (`make pnr`, Sign-off, Port timing).
