@@ -33,9 +33,9 @@ unit_utilization_sequencer = 0.5
 unit_utilization_lookup = 15
 
 # CTS balances the lookup's flops against the clock pins of its macros, so its tree is far deeper
-# than the default figure of syn/constraint.sdc. Its own figure is the smallest latency of its flops
-# at the fast corner after the clock tree step of make pnr UNIT=lookup (363 ps, against about
-# 590 ps at the slow corner).
+# than the default figure of syn/constraint.sdc. Its own figure is the smallest latency of its tree
+# (a flop) at the fast corner after the clock tree step of make pnr UNIT=lookup (363 ps, against
+# about 590 ps at its flops at the slow corner).
 unit_clock_insertion_lookup = 360
 
 # The exposure's flops are balanced against its macros in the same way. Its figure is the smallest
