@@ -1,8 +1,8 @@
 interface ptg_walk_kill_if;
   import ptg_pkg::*;
 
-  // next scope to serve, taken by the walker in the cycle its pass starts; the offer can change
-  // while it waits, when a request of higher rank is released
+  // next scope to serve, taken by the walker in the cycle its pass starts; the offer stays
+  // unchanged until it is taken or withdrawn
   logic                               pass_valid;
   kill_scope_e                        pass_scope;
   logic        [ACCOUNT_ID_WIDTH-1:0] pass_id;
