@@ -1,7 +1,7 @@
 interface ptg_check_if;
   import ptg_pkg::*;
 
-  // registered pass bits of one message, c24 for orders
+  // registered pass bits of one message, c25 for orders
   logic                                      valid;
   reason_vector_t                            fail;
   logic           [       SESSION_WIDTH-1:0] session;
