@@ -880,9 +880,11 @@ The release never depends on later writes, and it comes at most 31 cycles after 
 The drain follows the messages in order. Message m is drained in cycle
 d(m) = max(e(m), d(m - 1)) + 1, where d(m - 1) is the drain cycle of the message before it and e(m)
 is the cycle in which the last beat of a released message leaves the egress, or the cycle in which a
-rejected message is dropped. A rejected message is dropped when its last beat leaves the hold line,
-which is 32 cycles after it arrived. A message whose last beat never came (a framing fault) is
-dropped in the first cycle in which none of its beats leaves the hold line.
+rejected message is dropped. A rejected message without a framing fault is dropped when its last
+beat leaves the hold line, which is 32 cycles after it arrived. A message with a framing fault is
+dropped in the first cycle in which none of its beats leaves the hold line. The framer passes no beat
+after the fault to the hold line, so a message that goes on after its fault is dropped 32 cycles
+after the fault beat, before the rest of it has arrived.
 
 A request of cycle w finds the 32 places taken when 32 earlier requests of the queue are released
 after cycle w + 3, and it then joins the overflow set instead. The overflow set is released as a
