@@ -480,20 +480,15 @@ package ptg_model_pkg;
     ptg_verdict racy_open[$];
     bit last_command_banked_write;
 
-    // a banked write that met the hold lands in the bank that is the shadow bank when the hold
-    // ends, which a further COMMIT during the hold changes
+    // A banked write that meets the hold waits until its release cycle, the first cycle after
+    // its command with SHADOW_HOLD clear. There it takes the shadow bank and any armed injection
+    // of its table, so a COMMIT before that cycle moves it and one from that cycle on does not.
     bit held_write_valid;
     int held_write_table;
     int held_write_index;
     image_t held_write_image;
-    bit held_write_bad;
+    longint held_write_command;
     longint held_write_landed;
-
-    // A COMMIT written after the hold while a held write is still busy may flip the bank before
-    // or after the write lands. With held_write_either set the write then waits for the test to
-    // read which bank the gate chose, and the cycle of that COMMIT is kept in held_write_race.
-    bit held_write_either;
-    longint held_write_race;
 
     // host-visible registers
     bit [31:0] staging[STAGING_WORDS];
@@ -562,7 +557,6 @@ package ptg_model_pkg;
       last_command_banked_write = 1'b0;
       held_write_valid = 1'b0;
       held_write_landed = LongintMin;
-      held_write_race = LongintMin;
       foreach (staging[i]) staging[i] = '0;
       table_index = '0;
       irq_status = '0;
@@ -661,7 +655,7 @@ package ptg_model_pkg;
           if (data[0] && !host_writable(table_id)) return RespSlverr;
           if (init_state == 0) return RespSlverr;
           if (init_state == 1) return -1;
-          if (held_write_valid) return write_held(cycle) ? RespSlverr : -1;
+          if (held_write_valid) return RespSlverr;
           if (held_write_landed != LongintMin && cycle - held_write_landed <= TableAccessLimit &&
               idle_seen < held_write_landed)
             return -1;
@@ -734,10 +728,6 @@ package ptg_model_pkg;
       int expected;
       string error = "";
       address[1:0] = 2'b00;
-      if (held_write_either && held_write_valid && held_write_race == LongintMin &&
-          address == RegCommit && data[0] && strobe == 4'hf && response == RespOkay &&
-          !write_held(cycle))
-        held_write_race = cycle;
       land_held_write(cycle);
       expected = expected_write_response(cycle, address, data, strobe);
       if (expected >= 0 && response != 2'(expected))
@@ -788,34 +778,43 @@ package ptg_model_pkg;
       return report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) == 1;
     endfunction
 
-    // a write lands once its hold has surely ended, or earlier when TABLE_BUSY reads clear after
-    // the hold, because a COMMIT that software writes next must find it in its bank already
-    function void land_held_write(longint cycle, bit idle = 1'b0);
-      if (!held_write_valid || held_write_race != LongintMin) return;
-      if (idle ? write_held(cycle) : (cycle - last_commit <= ShadowHoldCycles + BankSwitchDelay ||
-          report_hold.shadow_hold(cycle, tables.commits, BankSwitchDelay, 1'b0) != 0))
-        return;
-      land_held_write_at(cycle);
+    // First cycle after the command in which a STATUS read shows SHADOW_HOLD clear, by the
+    // COMMITs and reports seen so far. It is exact once it is at or before the cycle of the host
+    // access being handled, because every COMMIT before it is known by then.
+    function longint hold_release(longint command);
+      longint release_cycle = command + 1;
+      bit moved;
+      do begin
+        moved = 1'b0;
+        foreach (tables.commits[i]) begin
+          longint w = tables.commits[i];
+          longint last = w + ShadowHoldCycles;
+          longint report_last;
+          if (w >= release_cycle) continue;
+          if (report_hold.held_through(w + BankSwitchDelay, report_last) && report_last > last)
+            last = report_last;
+          if (last < release_cycle) continue;
+          if (last == LongintMax) return LongintMax;
+          release_cycle = last + 1;
+          moved = 1'b1;
+        end
+      end while (moved);
+      return release_cycle;
     endfunction
 
-    function void land_held_write_at(longint at);
-      tables.record(held_write_table, tables.host_bank(at, 1'b0), held_write_index, at,
-                    held_write_image, held_write_bad);
+    // Call before the host access of this cycle is applied. The inject state is then the one
+    // the release cycle saw, because any access from that cycle on would have landed the write.
+    // The version is dated a cycle before the release, so that a COMMIT in the release cycle
+    // makes it active.
+    function void land_held_write(longint cycle);
+      longint release_cycle;
+      if (!held_write_valid) return;
+      release_cycle = hold_release(held_write_command);
+      if (release_cycle > cycle) return;
+      tables.record(held_write_table, tables.host_bank(release_cycle, 1'b0), held_write_index,
+                    release_cycle - 1, held_write_image, take_inject(held_write_table));
       held_write_valid = 1'b0;
-      held_write_landed = at;
-    endfunction
-
-    // an injection armed while the last held write waited, taken by that write when it landed
-    function void take_inject_late();
-      tables.record(held_write_table, tables.host_bank(held_write_landed, 1'b0), held_write_index,
-                    held_write_landed, held_write_image, 1'b1);
-      inject_armed = 1'b0;
-    endfunction
-
-    // the write of a race landed in the shadow bank before the flip of that COMMIT, or after it
-    function void settle_held_write(bit early);
-      land_held_write_at(early ? held_write_race - 1 : held_write_race + BankSwitchDelay);
-      held_write_race = LongintMin;
+      held_write_landed = release_cycle;
     endfunction
 
     function void table_command(longint cycle, bit [31:0] data);
@@ -834,12 +833,13 @@ package ptg_model_pkg;
         w.image = staged_image();
         w.bad = take_inject(table_id);
         host_state_writes.push_back(w);
-      end else if (last_command_banked_write && write_held(cycle)) begin
+      end else if (last_command_banked_write &&
+                   (write_held(cycle) || hold_release(cycle) > cycle + 1)) begin
         held_write_valid = 1'b1;
         held_write_table = table_id;
         held_write_index = index;
         held_write_image = staged_image();
-        held_write_bad = take_inject(table_id);
+        held_write_command = cycle;
       end else if (data[0]) begin
         int bank = ptg_tables::banked(table_id) ? tables.host_bank(cycle, 1'b0) : 0;
         tables.record(table_id, bank, index, cycle, staged_image(), take_inject(table_id));
@@ -863,8 +863,6 @@ package ptg_model_pkg;
         last_table_read = cycle;
         last_read_bad = v.bad;
         foreach (staging[i]) staging[i] = image[32*i+:32];
-        staging_uncertain = held_write_race != LongintMin && table_id == held_write_table &&
-            index == held_write_index;
         if (v.bad) parity_event(table_id, index);
       end
     endfunction
@@ -882,13 +880,10 @@ package ptg_model_pkg;
             cycle - last_table_command > TableAccessLimit + ShadowHoldCycles;
         if (!data[StatusTableBusy] && response == RespOkay && cycle > idle_seen)
           idle_seen = cycle;
-        if (held_write_valid && held_write_race == LongintMin && !data[StatusTableBusy] &&
-            response == RespOkay && cycle > last_table_command) begin
-          if (write_held(cycle))
-            return $sformatf("STATUS read in cycle %0d shows TABLE_BUSY clear while a banked write waits for the hold",
-                             cycle);
-          land_held_write(cycle, 1'b1);
-        end
+        if (held_write_valid && !data[StatusTableBusy] && response == RespOkay &&
+            cycle > last_table_command)
+          return $sformatf("STATUS read in cycle %0d shows TABLE_BUSY clear while a banked write waits for the hold",
+                           cycle);
         if (data[StatusInitDone] && init_state < 2) init_state = 2;
         care = '0;
         expected = '0;

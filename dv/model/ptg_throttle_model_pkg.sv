@@ -302,6 +302,22 @@ package ptg_throttle_model_pkg;
       while (reports.size() > 0 && reports[0].ready < cycle - ReportKeep) void'(reports.pop_front());
     endfunction
 
+    // the last cycle that the reports with a first beat before the limit keep SHADOW_HOLD set,
+    // ReportOpen while one of them has not ended
+    function bit held_through(longint limit, output longint last);
+      last = 0;
+      if (open && open_first_beat < limit) begin
+        last = ReportOpen;
+        return 1'b1;
+      end
+      for (int j = reports.size() - 1; j >= 0; j--)
+        if (reports[j].first_beat < limit) begin
+          last = reports[j].ready - 1;
+          return 1'b1;
+        end
+      return 1'b0;
+    endfunction
+
     // 1 when SHADOW_HOLD must read set in a read accepted in this cycle, 0 when clear and -1 when
     // either is allowed, for a read past the order-side hold of every commit
     function int shadow_hold(longint cycle, longint commits[$], int bank_delay, bit count = 1'b1);

@@ -1520,12 +1520,13 @@ package ptg_throttle_test_pkg;
           ((data[1] ^ entry[63:32]) & mask[63:32]) == 0;
     endfunction
 
-    // COMMIT in cycle w, a banked write held by its order-side hold, and a second COMMIT in
-    // w + commit_offset after the hold, while the write may still be busy. The write lands in the
-    // shadow bank before the flip of the second COMMIT or in the one after it, and the test reads
-    // both banks to learn which before the model takes that outcome.
-    task commit_after_hold(input int instrument, input int commit_offset, input bit [31:0] limit,
-                           output bit early);
+    // COMMIT in cycle w, a banked write held by its order-side hold alone, and a second COMMIT in
+    // w + commit_offset. The write is released in h = w + 25. A second COMMIT before h holds it
+    // again and it lands in the shadow bank after that flip, while one in h or later finds it in
+    // the bank that this COMMIT makes active. An order starting at the flip reads the entry from
+    // that bank, also while the write is still busy.
+    task commit_after_hold(input int session, input int account, input int instrument,
+                           input int commit_offset, input bit [31:0] limit, output bit early);
       bit [63:0] entry[2];
       bit [63:0] staged;
       bit holds[2];
@@ -1534,9 +1535,12 @@ package ptg_throttle_test_pkg;
       longint commit_accept;
       longint write_accept;
       longint second_accept;
+      longint release_cycle;
       longint busy_clear;
       int first_bank;
+      int landed_bank;
       int active;
+      ptg_stimulus flip_order;
       bit [1:0] response;
       for (int bank = 0; bank < 2; bank++) entry[bank] = instrument_in_bank(instrument, bank);
       staged = {limit, entry[model.tables.host_bank(vif.cycle, 1'b1)][31:0]};
@@ -1554,25 +1558,39 @@ package ptg_throttle_test_pkg;
       if (!model.held_write_valid)
         ptg_log::error($sformatf("the model does not hold the write in w + %0d",
                                  write_accept - commit_accept));
+      first_bank = model.tables.host_bank(vif.cycle, 1'b0);
+      early = commit_offset > ShadowHoldCycles;
+      flip_order = expecting(order_on(session, account, instrument, ORDER_NEW, 0, 64'(limit) + 1),
+                             early ? REASON_MAX_QUANTITY : REASON_NONE,
+                             $sformatf("quantity %0d at the flip of a COMMIT in w + %0d", limit + 1,
+                                       commit_offset));
+      flip_order.start_cycle = commit_accept + commit_offset + BankSwitchDelay;
+      orders.queue.push_back(flip_order);
       write(RegCommit, 32'h1, response, second_accept, 4'hf, commit_accept + commit_offset);
       if (response != RespOkay) ptg_log::error("second COMMIT answered SLVERR");
       if (second_accept != commit_accept + commit_offset)
         ptg_log::error($sformatf("second COMMIT accepted in cycle %0d, w + %0d is %0d",
                                  second_accept, commit_offset, commit_accept + commit_offset));
-      repeat (2) @(posedge vif.clk);
-      if (model.held_write_race != second_accept)
-        ptg_log::error($sformatf("the model does not race the write against the COMMIT in w + %0d",
-                                 second_accept - commit_accept));
-      first_bank = model.tables.host_bank(second_accept, 1'b0);
 
-      // Whether a write that lands after the flip also waits for the hold of the second COMMIT is
-      // left open, so TABLE_BUSY is given until 64 cycles after the later hold.
+      // the outcome by the release rule alone
+      release_cycle = commit_accept + ShadowHoldCycles + 1;
+      early = second_accept >= release_cycle;
+      if (!early) release_cycle = second_accept + ShadowHoldCycles + 1;
+      landed_bank = early ? first_bank : 1 - first_bank;
+
       wait_busy_clear(commit_accept, HoldPollLimit, busy_clear);
-      $display("COMMIT %0d, write %0d, second COMMIT %0d, TABLE_BUSY read clear in %0d",
-               commit_accept, write_accept, second_accept, busy_clear);
-      check_busy_clear(busy_clear, second_accept + ShadowHoldCycles);
+      settle();
+      $display("COMMIT %0d, write %0d, second COMMIT %0d, release %0d, TABLE_BUSY read clear in %0d, order at the flip %0d",
+               commit_accept, write_accept, second_accept, release_cycle, busy_clear, flip_order.c0);
+      check_busy_clear(busy_clear, release_cycle);
+      if (flip_order.c0 != second_accept + BankSwitchDelay)
+        ptg_log::error($sformatf("COMMIT in w + %0d: the order planned for the flip in cycle %0d started in %0d",
+                                 commit_offset, second_accept + BankSwitchDelay, flip_order.c0));
+      if (model.held_write_valid || model.held_write_landed != release_cycle)
+        ptg_log::error($sformatf("COMMIT in w + %0d: the model releases the write in cycle %0d, the rule gives %0d",
+                                 commit_offset, model.held_write_landed, release_cycle));
 
-      // the entry is in exactly one bank, and the other keeps its old one
+      // the entry is in the predicted bank, and the other keeps its old one
       active = model.tables.host_bank(vif.cycle, 1'b1);
       for (int bank = 0; bank < 2; bank++) begin
         table_read(TableInstrumentConfig, instrument, 1'(bank == active), data);
@@ -1580,30 +1598,28 @@ package ptg_throttle_test_pkg;
         keeps[bank] = same_instrument_entry(data, entry[bank]);
         $display("bank %0d reads %08h %08h", bank, data[0], data[1]);
       end
-      early = holds[first_bank] && keeps[1 - first_bank];
-      if (!early && !(holds[1 - first_bank] && keeps[first_bank]))
-        ptg_log::error($sformatf("COMMIT in w + %0d: the entry reads in bank 0 %0d and bank 1 %0d, the old entry in bank 0 %0d and bank 1 %0d",
-                                 commit_offset, holds[0], holds[1], keeps[0], keeps[1]));
-      model.settle_held_write(early);
-      $display("COMMIT in w + %0d: the write landed %s the flip", commit_offset,
-               early ? "before" : "after");
-      entry[early ? first_bank : 1 - first_bank] = staged;
+      if (!holds[landed_bank] || !keeps[1 - landed_bank])
+        ptg_log::error($sformatf("COMMIT in w + %0d: the write belongs in bank %0d, the entry reads in bank 0 %0d and bank 1 %0d, the old entry in bank 0 %0d and bank 1 %0d",
+                                 commit_offset, landed_bank, holds[0], holds[1], keeps[0], keeps[1]));
+      $display("COMMIT in w + %0d: the write %s the flip, in bank %0d", commit_offset,
+               early ? string'("precedes") : string'("follows"), landed_bank);
+      entry[landed_bank] = staged;
       check_both_banks(instrument, entry, $sformatf("COMMIT in w + %0d", commit_offset));
     endtask
 
-    // second COMMITs in the first cycles after the order-side hold and later while the write may
-    // still be busy, with the verdicts of each entry once its bank is active
+    // second COMMITs in the last cycle of the order-side hold, in the release cycle and after
+    // it while the write may still be busy, with the verdicts of each entry once its bank is
+    // active
     task test_held_write_commit_race();
       int session = 3;
       int account;
-      int offsets[4] = '{ShadowHoldCycles + 1, ShadowHoldCycles + 2, ShadowHoldCycles + 5,
-                         ShadowHoldCycles + 16};
-      int instruments[4];
-      bit [31:0] limits[4];
-      bit early[4];
+      int offsets[5] = '{ShadowHoldCycles, ShadowHoldCycles + 1, ShadowHoldCycles + 2,
+                         ShadowHoldCycles + 5, ShadowHoldCycles + 16};
+      int instruments[5];
+      bit [31:0] limits[5];
+      bit early[5];
       int outcomes[2] = '{0, 0};
       configure_unstalled();
-      model.held_write_either = 1'b1;
       account = account_pool[4];
       foreach (instruments[i]) begin
         instruments[i] = instrument_pool[5 + i];
@@ -1611,36 +1627,41 @@ package ptg_throttle_test_pkg;
       end
 
       foreach (offsets[i]) begin
-        commit_after_hold(instruments[i], offsets[i], limits[i], early[i]);
+        commit_after_hold(session, account, instruments[i], offsets[i], limits[i], early[i]);
         outcomes[early[i]]++;
         if (early[i])
           quantity_orders(session, account, instruments[i], limits[i], REASON_MAX_QUANTITY,
-                          "entry landed before the flip");
+                          "entry active with the second COMMIT");
       end
-      $display("writes landed before the flip %0d, after it %0d", outcomes[1], outcomes[0]);
+      $display("writes released before the second COMMIT %0d, held by it %0d", outcomes[1],
+               outcomes[0]);
 
-      // the entries that landed after their flip are active after one more COMMIT
+      // the entries that the second COMMIT held are active after one more COMMIT
       commit_and_settle();
       foreach (offsets[i])
         if (!early[i])
           quantity_orders(session, account, instruments[i], limits[i], REASON_MAX_QUANTITY,
-                          "entry landed after the flip");
-      model.held_write_either = 1'b0;
+                          "entry active after one more COMMIT");
       check_counters();
     endtask
 
-    // PARITY_INJECT armed for the table of a banked write while the write waits for the
-    // order-side hold, in w + arm_offset after the COMMIT in w. Either the held write or the next
-    // write to the table stores inverted parity, and ARM clears after that write.
-    task inject_during_hold(input int instrument, input int arm_offset, input bit [31:0] limit,
-                            output bit taken);
+    // PARITY_INJECT armed for the table of a banked write in w + arm_offset, after the COMMIT in
+    // w and the write held by its order-side hold. The write is released in h = w + 25 and takes
+    // the injection only when ARM is set in h. With rewrite at 0 or 1 a second PARITY_INJECT
+    // write in h sets ARM to that value, which stays whatever the held write took.
+    task inject_during_hold(input int instrument, input int arm_offset, input int rewrite,
+                            input bit [31:0] limit);
       bit [31:0] staged[$];
       bit [31:0] inject;
       bit [31:0] status;
       longint commit_accept;
       longint write_accept;
       longint arm_accept;
+      longint rewrite_accept;
+      longint release_cycle;
       longint busy_clear;
+      bit taken;
+      bit armed_after;
       bit [1:0] response;
       staged = '{instrument_in_bank(instrument, model.tables.host_bank(vif.cycle, 1'b1))[31:0],
                  limit};
@@ -1650,32 +1671,58 @@ package ptg_throttle_test_pkg;
       commit(commit_accept);
       write(RegTableControl, {19'b0, 5'(TableInstrumentConfig), 8'h01}, response, write_accept);
       if (response != RespOkay) ptg_log::error("instrument write after the COMMIT answered SLVERR");
+      release_cycle = commit_accept + ShadowHoldCycles + 1;
+      if (write_accept >= release_cycle - 1)
+        ptg_log::error($sformatf("instrument write in cycle %0d does not wait for the hold that ends in %0d",
+                                 write_accept, release_cycle));
       write(RegParityInject, {23'b0, 1'b1, 3'b0, 5'(TableInstrumentConfig)}, response, arm_accept,
             4'hf, commit_accept + arm_offset);
       if (response != RespOkay) ptg_log::error("PARITY_INJECT write answered SLVERR");
-      if (arm_accept <= write_accept || arm_accept > commit_accept + ShadowHoldCycles)
-        ptg_log::error($sformatf("PARITY_INJECT armed in cycle %0d, the write waits from %0d to %0d",
-                                 arm_accept, write_accept, commit_accept + ShadowHoldCycles));
+      if (arm_accept <= write_accept ||
+          (arm_offset > 0 && arm_accept != commit_accept + arm_offset))
+        ptg_log::error($sformatf("PARITY_INJECT armed in cycle %0d, planned for w + %0d after the write in %0d",
+                                 arm_accept, arm_offset, write_accept));
       if (arm_offset < ShadowHoldCycles) require_held("after PARITY_INJECT was armed");
+      if (rewrite >= 0) begin
+        write(RegParityInject, {23'b0, 1'(rewrite), 3'b0, 5'(TableInstrumentConfig)}, response,
+              rewrite_accept, 4'hf, release_cycle);
+        if (response != RespOkay) ptg_log::error("second PARITY_INJECT write answered SLVERR");
+        if (rewrite_accept != release_cycle)
+          ptg_log::error($sformatf("second PARITY_INJECT write accepted in cycle %0d, the release is in %0d",
+                                   rewrite_accept, release_cycle));
+      end
+
+      // the outcome by the release rule alone
+      taken = arm_accept < release_cycle;
+      armed_after = rewrite >= 0 ? rewrite[0] : !taken;
 
       wait_busy_clear(commit_accept, HoldPollLimit, busy_clear);
-      check_busy_clear(busy_clear, commit_accept + ShadowHoldCycles);
+      check_busy_clear(busy_clear, release_cycle);
       reg_read(RegParityInject, inject);
+      $display("COMMIT %0d, write %0d, armed %0d, release %0d, TABLE_BUSY read clear in %0d, PARITY_INJECT reads 0x%08h",
+               commit_accept, write_accept, arm_accept, release_cycle, busy_clear, inject);
       if (inject[4:0] != 5'(TableInstrumentConfig))
         ptg_log::error($sformatf("PARITY_INJECT reads 0x%08h, table %0d was written", inject,
                                  TableInstrumentConfig));
-      taken = !inject[8];
-      if (taken) model.take_inject_late();
-      $display("COMMIT %0d, write %0d, armed %0d, TABLE_BUSY read clear in %0d, ARM reads %0d",
-               commit_accept, write_accept, arm_accept, busy_clear, inject[8]);
+      if (inject[8] != armed_after)
+        ptg_log::error($sformatf("ARM armed in w + %0d reads %0d after the release in w + %0d, the rule gives %0d",
+                                 arm_offset, inject[8], release_cycle - commit_accept, armed_after));
+      if (model.held_write_valid || model.held_write_landed != release_cycle ||
+          model.inject_armed != armed_after ||
+          model.tables.host_entry(TableInstrumentConfig, instrument, vif.cycle, 1'b0).bad != taken)
+        ptg_log::error($sformatf("ARM in w + %0d: the model releases the write in cycle %0d with injection %0d and ARM %0d, the rule gives %0d, %0d and %0d",
+                                 arm_offset, model.held_write_landed,
+                                 model.tables.host_entry(TableInstrumentConfig, instrument,
+                                                         vif.cycle, 1'b0).bad,
+                                 model.inject_armed, release_cycle, taken, armed_after));
 
-      // the entry lands with inverted parity or not, and the next write takes any injection left
+      // the entry lands with inverted parity or not, and the next write takes any ARM left
       check_banked(TableInstrumentConfig, instrument, 1'b0, staged, "entry written in the hold");
       reg_read(RegStatus, status);
       if (status[StatusTableParity] != taken)
-        ptg_log::error($sformatf("the held write %s the injection, and TABLE_PARITY reads %0d",
-                                 taken ? "took" : "left", status[StatusTableParity]));
-      if (!taken) begin
+        ptg_log::error($sformatf("the held write should %s the injection, and TABLE_PARITY reads %0d",
+                                 taken ? string'("take") : string'("leave"), status[StatusTableParity]));
+      if (armed_after) begin
         table_write(TableInstrumentConfig, instrument, staged);
         reg_read(RegParityInject, inject);
         if (inject[8]) ptg_log::error("ARM still set after the write that follows the held one");
@@ -1689,21 +1736,19 @@ package ptg_throttle_test_pkg;
       reg_read(RegStatus, status);
       if (status[StatusTableParity])
         ptg_log::error("the entry keeps inverted parity after a write without an injection");
+      $display("ARM in w + %0d%s: %s by the held write", arm_offset,
+               rewrite >= 0 ? $sformatf(", PARITY_INJECT ARM %0d in the release cycle", rewrite) : "",
+               taken ? string'("taken") : string'("left"));
     endtask
 
-    // injections armed just after a held write and in the last cycle of its hold
+    // injections armed just after a held write, in the last cycle of its hold and in its release
+    // cycle, and ARM written again in the release cycle after an early one
     task test_held_write_inject();
-      int instruments[2];
-      int offsets[2];
-      bit taken[2];
+      int offsets[5] = '{0, ShadowHoldCycles, ShadowHoldCycles + 1, 0, 0};
+      int rewrites[5] = '{-1, -1, -1, 1, 0};
       configure_unstalled();
-      foreach (instruments[i]) instruments[i] = instrument_pool[5 + i];
-      offsets = '{0, ShadowHoldCycles};
-      foreach (offsets[i]) begin
-        inject_during_hold(instruments[i], offsets[i], 32'(rng.range(100, 900)), taken[i]);
-        $display("injection armed in w + %0d taken by the %s write", offsets[i],
-                 taken[i] ? "held" : "next");
-      end
+      foreach (offsets[i])
+        inject_during_hold(instrument_pool[5 + i], offsets[i], rewrites[i], 32'(rng.range(100, 900)));
       check_counters();
     endtask
 
