@@ -14,6 +14,9 @@ package ptg_state_test_pkg;
 
   localparam int TableFreeList = 14;
 
+  // last cycle of a report's prefetch, counted from its r_sched
+  localparam int ReportPrefetchLast = 16;
+
   typedef bit [31:0] words_t[STAGING_WORDS];
 
   // a free-list slot whose RAM words the bound fault checker inverts the parity of
@@ -36,6 +39,16 @@ package ptg_state_test_pkg;
     bit [63:0] pending_quantity;
     bit [63:0] pending_notional;
   } read_order_t;
+
+  // a report that ends an order, a new order on the same key and a report racing both, with
+  // the cycles the commit rules give them
+  typedef struct {
+    longint end_sched;
+    longint race_sched;
+    longint end_commit;
+    longint insert;
+    longint race_commit;
+  } reinsert_plan_t;
 
   class ptg_state_tests extends ptg_tests;
     int slot_span;
@@ -2032,6 +2045,184 @@ package ptg_state_test_pkg;
       readback_all(1'b1);
     endtask
 
+    // report commit: first cycle at or after ready that keeps 2 cycles from every order commit
+    // and from the previous served commit
+    static function longint served_at(longint ready, longint previous, longint order_commits[$]);
+      longint t = ready > previous + CommitGap ? ready : previous + CommitGap;
+      bit blocked;
+      do begin
+        blocked = 1'b0;
+        foreach (order_commits[i])
+          if (order_commits[i] >= t - 1 && order_commits[i] <= t + 1) blocked = 1'b1;
+        if (blocked) t++;
+      end while (blocked);
+      return t;
+    endfunction
+
+    // two reports ended in end_last and race_last long after the report before them, the new
+    // order starting in insert_c0 and, with other set, an unrelated order in other_c0
+    static function reinsert_plan_t reinsert_schedule(longint end_last, longint race_last,
+                                                      longint insert_c0, bit other,
+                                                      longint other_c0);
+      reinsert_plan_t p;
+      longint commits[$];
+      commits.push_back(insert_c0 + CommitOffset);
+      if (other) commits.push_back(other_c0 + CommitOffset);
+      p.end_sched = end_last;
+      p.race_sched = race_last > end_last + ReportSpacing ? race_last : end_last + ReportSpacing;
+      p.insert = insert_c0 + CommitOffset;
+      p.end_commit = served_at(p.end_sched + ReportReady, LongintMin / 2, commits);
+      p.race_commit = served_at(p.race_sched + ReportReady, p.end_commit, commits);
+      return p;
+    endfunction
+
+    // the racing report's prefetch comes before the delete commits, and its commit after the
+    // insert
+    static function bit reinsert_window(reinsert_plan_t p);
+      return p.race_sched + ReportPrefetchLast < p.end_commit && p.end_commit < p.insert &&
+          p.insert < p.race_commit;
+    endfunction
+
+    // commit cycle of the n-th last committed report on the key, counted from 0
+    function longint key_commit(bit [63:0] clordid, int back);
+      for (int i = sb.committed_reports.size() - 1; i >= 0; i--)
+        if (sb.committed_reports[i].present[FIELD_CLORDID] &&
+            sb.committed_reports[i].value[FIELD_CLORDID] == clordid) begin
+          if (back == 0) return sb.committed_reports[i].commit;
+          back--;
+        end
+      return LongintMin;
+    endfunction
+
+    // The order of one account on a key ends by a report that commits after the prefetch of a
+    // second report on the key, and a new order of another account takes the key before that
+    // second report commits. With other_offset at zero or
+    // above an unrelated order commits there and moves the first report's commit. Offsets count
+    // from the first report's r_sched. The second report races its new order, so the gate may
+    // apply it to that order or count it unknown, and any change to the old account is an error.
+    task reinsert_case(input int index, input int other_offset, input int race_offset,
+                       input int insert_offset, inout int outcomes[2], output bit landed);
+      int session = 0;
+      int other_session = 1;
+      int end_kinds[4] = '{REPORT_FILL, REPORT_CANCEL, REPORT_FILL, REPORT_REJECT};
+      int race_kinds[8] = '{REPORT_FILL, REPORT_CANCEL, REPORT_NEW_ACK, REPORT_FILL, REPORT_REJECT,
+                            REPORT_REPLACE_ACK, REPORT_CANCEL_REJ, REPORT_REPLACE_REJ};
+      int end_kind = end_kinds[index % 4];
+      int race_kind = race_kinds[index % 8];
+      int old_account = account_pool[20 + index % 4];
+      int new_account = account_pool[24 + index % 4];
+      int old_instrument = instrument_pool[20 + index % 4];
+      int new_instrument = instrument_pool[24 + index % 4];
+      int new_side = index % 3 == 1 ? SideShort : SideBuy;
+      bit [63:0] clordid = new_clordid(session);
+      bit [63:0] other_clordid = new_clordid(other_session);
+      bit [63:0] end_quantity = end_kind == REPORT_FILL && index % 8 >= 4 ? 64'd700 : 64'd500;
+      bit [63:0] race_quantity = index % 16 < 8 ? 64'd120 : 64'd300;
+      int old_slot;
+      int old_pair;
+      longint start;
+      reinsert_plan_t plan;
+      ptg_stimulus ender;
+      ptg_stimulus racer;
+      ptg_stimulus insert;
+      ptg_stimulus other = null;
+      string what;
+
+      send(expecting(make_order(session, ORDER_NEW, old_account, old_instrument, SideBuy, 64'd500,
+                                order_ticks(session, old_instrument), clordid), REASON_NONE,
+                     "order that ends before its key is taken again"));
+      settle();
+      old_slot = model.book.find_slot(session, clordid);
+      old_pair = model.book.pair_index(old_account, old_instrument);
+
+      start = vif.cycle + 60;
+      ender = expecting(report_for(session, end_kind, clordid, end_quantity), REASON_NONE);
+      racer = expecting(report_for(session, race_kind, clordid, race_quantity), REASON_NONE);
+      insert = expecting(make_order(session, ORDER_NEW, new_account, new_instrument, new_side,
+                                    64'd300, order_ticks(session, new_instrument), clordid),
+                         REASON_NONE, "new order on the key of the ended order");
+      ender.start_cycle = start - (ender.beats() - 1);
+      racer.start_cycle = start + race_offset - (racer.beats() - 1);
+      insert.start_cycle = start + insert_offset - CommitOffset;
+      if (other_offset >= 0) begin
+        other = expecting(make_order(other_session, ORDER_NEW, account_pool[28], instrument_pool[28],
+                                     SideBuy, 64'd10, order_ticks(other_session, instrument_pool[28]),
+                                     other_clordid), REASON_NONE,
+                          "order that moves the ending report's commit");
+        other.start_cycle = start + other_offset - CommitOffset;
+      end
+      reports.queue.push_back(ender);
+      reports.queue.push_back(racer);
+      if (other != null && other_offset < insert_offset) orders.queue.push_back(other);
+      orders.queue.push_back(insert);
+      if (other != null && other_offset > insert_offset) orders.queue.push_back(other);
+      settle();
+
+      // the window, from the cycles the drivers recorded
+      plan = reinsert_schedule(ender.c0 + ender.beats() - 1, racer.c0 + racer.beats() - 1,
+                               insert.c0, other != null, other != null ? other.c0 : 0);
+      landed = reinsert_window(plan);
+      what = $sformatf("case %0d: r_sched %0d and %0d, end commit %0d, insert %0d, race commit %0d",
+                       index, plan.end_sched, plan.race_sched, plan.end_commit, plan.insert,
+                       plan.race_commit);
+      $display("%s, report kinds %0d and %0d, %s", what, end_kind, race_kind,
+               landed ? string'("in the window") : string'("outside the window"));
+      if (key_commit(clordid, 1) != plan.end_commit || key_commit(clordid, 0) != plan.race_commit)
+        ptg_log::error($sformatf("%s: the scoreboard commits the reports in %0d and %0d", what,
+                                 key_commit(clordid, 1), key_commit(clordid, 0)));
+      if (!landed)
+        ptg_log::error($sformatf("%s: not in the window planned", what));
+
+      // the racing report applied to the new order or counted unknown, and nothing else
+      settle_race(what, outcomes);
+      check_order_state(session, clordid, new_account, new_instrument);
+      check_entry(TableOrderStore, old_slot, OrderWords, data_scratch);
+      check_entry(TableAccountExposure, old_account, ExposureWords, data_scratch);
+      if (old_pair >= 0) check_entry(TablePosition, old_pair, PositionWords, data_scratch);
+      check_counters();
+
+      // the next case starts without live orders of this one
+      if (model.book.find_slot(session, clordid) >= 0)
+        send_report(report_for(session, REPORT_CANCEL, clordid));
+      if (other != null) send_report(report_for(other_session, REPORT_CANCEL, other_clordid));
+      settle();
+    endtask
+
+    // a report whose key is deleted and inserted again between its prefetch and its commit, over
+    // the whole window: the first report's commit moved by 0 to 3 cycles, the racing report 6 to
+    // 10 cycles behind it, and the insert in every cycle that the commit rules leave between
+    // the two commits
+    task test_race_reinsert();
+      int others[4] = '{-1, ReportReady - 1, ReportReady, ReportReady + 1};
+      int outcomes[2] = '{0, 0};
+      int cases = 0;
+      int landed_cases = 0;
+      configure(1'b1, 1'b0);
+      sb.keep_commits = 1'b1;
+      model.racy_either = 1'b1;
+      foreach (others[o])
+        for (int race = ReportSpacing; race <= ReportSpacing + 4; race++)
+          for (int insert = ReportReady; insert <= ReportReady + race + 4; insert++) begin
+            reinsert_plan_t plan;
+            bit landed;
+            if (others[o] >= 0 && insert - others[o] < FirstBeatSpacing &&
+                others[o] - insert < FirstBeatSpacing)
+              continue;
+            plan = reinsert_schedule(1000, 1000 + race, 1000 + insert - CommitOffset, others[o] >= 0,
+                                     1000 + others[o] - CommitOffset);
+            if (!reinsert_window(plan)) continue;
+            reinsert_case(cases, others[o], race, insert, outcomes, landed);
+            cases++;
+            if (landed) landed_cases++;
+          end
+      $display("reports racing a delete and a reinsert of their key: %0d cases, %0d in the window, %0d counted unknown, %0d applied to the new order",
+               cases, landed_cases, outcomes[0], outcomes[1]);
+      if (landed_cases == 0) ptg_log::error("no case reached the window");
+      model.racy_either = 1'b0;
+      check_counters();
+      readback_all(1'b1);
+    endtask
+
     // kill bits and KILL_STATUS as the model has them
     task check_kill_state(input int accounts[$], input string when);
       bit [31:0] low = '0;
@@ -2404,6 +2595,7 @@ package ptg_state_test_pkg;
         "free_list_parity": test_free_list_parity();
         "live_count_wrap": test_live_count_wrap();
         "race_unknown": test_race_unknown();
+        "race_reinsert": test_race_reinsert();
         "kill_scope_three": test_kill_scope_three();
         "report_spacing": test_report_spacing();
         "notice_hold": test_notice_hold();
