@@ -98,30 +98,44 @@ Review case T8). While such a write waits, every other table command answers ``S
 software checks ``STATUS.SHADOW_HOLD`` before a banked write when it may need the state tables
 meanwhile.
 
-The specification does not say whether a banked write waiting for the shadow hold takes a
-``PARITY_INJECT`` armed after its command was accepted, or only the next write to the table does.
-``gate_held_write_inject`` arms one in each of two holds, accepts either outcome, and checks that
-exactly one write stores inverted parity. It reads which one from ``ARM`` once ``TABLE_BUSY`` has
-cleared and then gives that outcome to the model, which otherwise applies an injection to a held
-write only when it was armed before the command. In the runs so far the held write took the
-injection both times, so the branch in which the next write takes it has not run. No test arms an
-injection while a write is held by a report.
+Every banked write is released in one cycle h, and the specification fixes its bank and its
+parity injection by that cycle (Interface Specification, Shadow hold). The reference model computes
+h from the ``COMMIT`` writes and the reports it has seen, lands the write there in the shadow bank
+of h with any ``ARM`` then set for its table, and flags a ``STATUS`` read that shows
+``TABLE_BUSY`` clear while it still holds the write. The held-write tests check the gate against
+that prediction and give the model no outcome read from the gate.
 
-A ``COMMIT`` written while a banked write is busy after its hold has ended may flip the bank before
-or after the write lands, as the specification allows. ``gate_held_write_commit_race`` writes such
-a ``COMMIT`` 25, 26, 29 and 40 cycles after the one that held the write, checks that the entry is in
-exactly one bank, and reads both banks to learn which before the model takes that outcome. The
-specification does not say whether a write that lands after the flip also waits for the hold of
-that ``COMMIT``, so the test allows ``TABLE_BUSY`` until 64 cycles after the later hold. In the runs
-so far every write landed before the flip, so the other outcome has not run. In every other test
-the model takes one outcome itself, and those tests write ``COMMIT`` only with ``TABLE_BUSY`` clear
-or while the write is still held.
+``gate_held_write_commit_race`` holds a write by the order-side hold of a ``COMMIT`` in w alone, so
+that h = w + 25, and writes a second ``COMMIT`` in w + 24, w + 25, w + 26, w + 29 or w + 40. The
+one in w + 24 holds the write again and moves it to the shadow bank after its flip, and the later
+ones find the write in the bank they make active. The test reads both banks, requires
+``TABLE_BUSY`` to clear within 64 cycles of h and starts an order at each flip whose verdict
+depends on the entry. ``gate_held_write_inject`` arms ``PARITY_INJECT`` just after the held
+write's command and in w + 24, where the write takes the injection, and in w + 25, where it does
+not and ``ARM`` stays for the next write. Two more holds arm it early and write ``PARITY_INJECT``
+again in h with ``ARM`` at 1 and at 0, which the held write does not see and which stays as
+written.
 
-The model's check of every ``STATUS`` read leaves ``SHADOW_HOLD`` out until 29 cycles after the
-last ``COMMIT``. ``gate_shadow_hold_status`` reads the bit in every cycle from the ``COMMIT`` to 29
-cycles after it, and around a second ``COMMIT``, and ``gate_held_write_hold_edge`` in the last cycle
-of the hold (w + 24) and the first after it. These reads are made with no order or report in
-flight.
+Parts of the rule are checked loosely or not at all:
+
+* The model's check of every ``STATUS`` read leaves ``SHADOW_HOLD`` out until 29 cycles after the
+  last ``COMMIT``. After that it accepts either value from 3 cycles before to 3 cycles after the
+  ready cycle of a report that holds the bank, although the specification gives the bit exactly.
+  ``gate_shadow_hold_status`` reads the bit in every cycle from the ``COMMIT`` to 29 cycles after
+  it and around a second ``COMMIT``, and ``gate_held_write_hold_edge`` reads it in the last cycle
+  of the hold (w + 24) and the first after it. These reads are made with no order or report in
+  flight.
+* The tests that write an ``ARM`` or a ``COMMIT`` next to h all end the hold by the order-side
+  hold. No test writes one around h when a report ends the hold, and no test arms an injection
+  while a report holds a write.
+* The promise that the write has landed before anything reads the bank that a ``COMMIT`` in h or
+  later makes active, even with ``TABLE_BUSY`` still set at the flip, is checked only by the order
+  at each flip in ``gate_held_write_commit_race``, which would see the old entry if the write
+  landed late. No test requires ``TABLE_BUSY`` to read set at the flip, so the runs do not show
+  that the write was still busy there.
+
+All 86 tests of the ``gate_reduced`` build passed with this model. The tests of the
+``gate_default`` and ``gate_minimal`` builds use the same model and have not been run with it.
 
 Timing after synthesis
 ----------------------

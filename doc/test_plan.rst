@@ -290,7 +290,9 @@ Rules with tests from the verification of mass cancel and of the state core
 ---------------------------------------------------------------------------
 
 The verification of mass cancel and of the state core adds the tests below, some of them new and
-some extending tests of the list. All of them were counted in the measured run above.
+some extending tests of the list. All of them except ``gate_race_reinsert`` were counted in the
+measured run above. ``gate_held_write_commit_race`` and ``gate_held_write_inject`` were counted in
+an earlier form, in which the model took the bank and the injection that the gate had chosen.
 
 .. list-table:: Rules and tests of the mass-cancel and state-core verification
    :header-rows: 1
@@ -344,10 +346,10 @@ some extending tests of the list. All of them were counted in the measured run a
    * - After a COMMIT in cycle w with no report in progress, STATUS reads SHADOW_HOLD set in w + 24 and clear in w + 25. A banked write accepted in w + 24 is held and keeps the entry and index of its TABLE_CONTROL write while DATA and TABLE_INDEX are rewritten, and one accepted in w + 25 completes as an ordinary write. Both land in the shadow bank of that COMMIT with TABLE_BUSY clear within 64 cycles of the end of the hold or of the write. A write held when a second COMMIT is written in w + 24 lands in the shadow bank after the second flip. Readbacks of both banks and the verdicts of orders after the next COMMITs show each entry in its bank
      - Control, Shadow hold; Table access
      - ``gate_held_write_hold_edge``
-   * - A COMMIT written after the order-side hold of a held banked write, in w + 25, w + 26, w + 29 or w + 40 while the write may still be busy, leaves the entry in exactly one bank, the shadow bank before its flip or the one after it, and the other bank keeps its entry. TABLE_BUSY clears within 64 cycles of the end of the later hold, and the verdicts of orders show the entry once its bank is active. The specification leaves open which bank takes the entry, so the test reads both banks and the model then takes the outcome read
+   * - A banked write is held by the order-side hold of a COMMIT in w alone, so its release cycle h is w + 25. A second COMMIT in w + 24 holds it again, and the entry lands in the shadow bank after the second flip. A second COMMIT in w + 25, w + 26, w + 29 or w + 40, while the write may still be busy, does not move it, and the entry is in the bank that this COMMIT makes active. An order starting at each flip with a quantity one above the new limit is rejected with MAX_QUANTITY when the entry is in the newly active bank and released on the old entry otherwise. The model's release cycle matches the rule, both banks read back with the entry in the predicted bank and the old entry in the other, TABLE_BUSY clears within 64 cycles of h, and orders at and above the limit show the entry once its bank is active
      - Control, Shadow hold; Table access
      - ``gate_held_write_commit_race``
-   * - PARITY_INJECT armed for the table of a banked write while the write waits for the order-side hold, just after its TABLE_CONTROL write or in w + 24, is taken by exactly one write. When ARM reads clear once TABLE_BUSY has cleared, the held entry reads back with TABLE_PARITY set, and otherwise the next write to the table stores inverted parity and clears ARM. The entry reads back intact in either case, and a later write without an injection stores good parity. The specification leaves open which of the two writes takes the injection, so the test reads ARM and the model then takes the outcome read
+   * - A banked write is held by the order-side hold of a COMMIT in w alone, so its release cycle h is w + 25. PARITY_INJECT armed for its table just after its TABLE_CONTROL write or in w + 24 is taken by the held write, whose entry reads back intact with TABLE_PARITY set, and ARM reads clear once TABLE_BUSY has cleared. ARM written in h is not taken. With ARM set just after the TABLE_CONTROL write and PARITY_INJECT written again in h with ARM at 1 or at 0, the held write takes the injection and ARM keeps the value written in h. Whenever ARM is left set, the next write to the table stores inverted parity and clears it. The model's release cycle, injection and ARM match the rule, TABLE_BUSY clears within 64 cycles of h, and a later write without an injection stores good parity
      - Host interface; Control, Shadow hold; Table access
      - ``gate_held_write_inject``
    * - With no report in progress, STATUS reads SHADOW_HOLD clear in the cycle w of a COMMIT that meets no hold, set in every cycle from w + 1 to w + 24 and clear from w + 25 to w + 29. With a second COMMIT in w2 = w + 2, w + 12, w + 24 or w + 25, a read in cycle r = w2 - 1, w2, w2 + 1, w2 + 23, w2 + 24 or w2 + 25 shows SHADOW_HOLD set exactly when w + 1 <= r <= w + 24 or w2 + 1 <= r <= w2 + 24, so a read in the cycle of the second COMMIT shows the hold of the first alone
@@ -359,6 +361,9 @@ some extending tests of the list. All of them were counted in the measured run a
    * - A report committed less than 32 cycles after the insert of its key, or a fill after a replace ack committed less than 32 cycles after its replace, is either applied or counted in REPORTS_UNKNOWN without effect, and counters and state read back match the outcome chosen; at 32 cycles and more it is applied
      - State and commit order
      - ``gate_race_unknown``
+   * - A report whose key is deleted after its prefetch, by the commit of a report that ends the order, and inserted again before its own commit by a new order of another account, in 54 cases: the ending report's commit moved by 0 to 3 cycles by an unrelated order, the racing report 6 to 10 cycles behind it and the insert in every cycle between the two report commits. Every case must fall in that window by the recorded cycles, the commit rules and the prefetch deadline of r_sched + 16 (State Core Design, Timeline of a report). The racing report is either applied to the new order or counted in REPORTS_UNKNOWN without effect, and the new order's state and the old order's slot, exposure and position read back equal to the outcome chosen (review case S4)
+     - State and commit order; Open-order book
+     - ``gate_race_reinsert``
    * - A bad free-list entry is dropped, is one parity event logged as table 14 index 0, and its slot is lost until reset, so the book fills one order short of NUM_ORDERS until a reset
      - Checks, Parity; Open-order book
      - ``gate_free_list_parity``
