@@ -230,19 +230,22 @@ failing cases and fixed in the plan.
      - The book counts such a report as unknown, as the specification allows for a report that
        races its own order, and exposure and position assert that the account, pair and side
        match.
-     - ``gate_race_reinsert`` (54 cases). An unrelated order moves the ending report's commit by
-       0 to 3 cycles, the racing report follows it by 6 to 10 cycles, and the new order commits in
-       every cycle that the commit rules leave between the two report commits. Each case is shown
-       to fall in the window from the cycles the drivers recorded, the commit rules and the
-       prefetch deadline of r_sched + 16 that the book checker asserts, and a case outside it
-       fails. The specification lets the gate apply the racing report to the new order or count it
-       in ``REPORTS_UNKNOWN``, and the test accepts both. It learns the outcome from the counter
-       and then reads back the new order's state and the old order's slot, exposure and position,
-       which would show a report applied to the old account. In the runs so far all 54 reports
-       were counted unknown, so no applied report of this case has reached the checker assertions
-       of exposure and position. The test cannot tell from the ports why the book counted a report
-       unknown. ``book_1`` and ``book_2`` reach the related race in which a report that found no
-       order at its prefetch meets an insert of its key.
+     - ``gate_race_reinsert`` (54 cases). An unrelated order moves the ending report's commit by 0
+       to 3 cycles, the racing report follows it by 6 to 10 cycles, and the new order commits in
+       every cycle that the commit rules leave between the two report commits. Each case is shown to
+       fall in the window from the cycles the drivers recorded, the commit rules and the prefetch
+       deadline of r_sched + 16 that the book checker asserts, and a case outside it fails. The
+       specification lets the gate apply the racing report to the new order or count it in
+       ``REPORTS_UNKNOWN``, and the test accepts both. It learns the outcome from the counter and
+       then reads back the new order's state and the old order's slot, exposure and position, which
+       would show a fill, cancel confirm or order reject applied to the old account. Of the 54
+       racing reports, 26 are of kinds that change no state when applied (new ack, cancel reject,
+       replace ack and replace reject without a pending replace), so for them only the counter tells
+       the outcome. In the runs so far all 54 reports were counted unknown, so no applied report of
+       this case has reached the checker assertions of exposure and position. The test cannot tell
+       from the ports why the book counted a report unknown. ``book_1`` and ``book_2`` reach the
+       related race in which a report that found no order at its prefetch meets an insert of its
+       key.
    * - S5
      - A fill on an order with a pending replace chains a subtract and a compare after the apply
        multiplexer in the book's C0, about 3.9 ns.
