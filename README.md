@@ -170,10 +170,10 @@ run and one `make netlist-test` run of the release RTL, and the layouts listed b
 - The mass-cancel tests check the exact set of cancelled orders only with in-scope orders quiet during a pass, because the visit cycle is not visible at the ports (`gate_cancel_*`, Sign-off, Mass-cancel checks).
 - After a long egress stall the tests bound the departure of overdue cancels rather than predict each cycle, because the specification fixes no exact cycle (`gate_cancel_long_stall`).
 - Parity errors in the book index, the order store, the free list and the walker's record cannot be injected at the ports, so the tests force them in the RAM models or through a bound checker (`gate_cancel_store_parity`, `gate_free_list_parity`).
-- Under the race rule the gate may apply a report or count it as unknown, so the tests accept either outcome and check the state against the one taken (`gate_race_unknown`).
-- The specification now fixes how a held banked write takes a late `PARITY_INJECT` and which bank it lands in when a later `COMMIT` flips the bank, but the tests still accept either outcome and read the gate's choice (`gate_held_write_inject`, `gate_held_write_commit_race`, Sign-off, Held writes and the shadow hold).
+- Under the race rule the gate may apply a report or count it as unknown, so the tests accept either outcome and check the state against the one taken, and the gate counted all 54 racing reports of Design Review case S4 unknown, so no applied report of that case has been checked (`gate_race_unknown`, `gate_race_reinsert`).
+- The held-write tests check the release rule of a held banked write only where the order-side hold ends the hold, and no test arms `PARITY_INJECT` or writes `COMMIT` around the release of a write that a report holds (`gate_held_write_inject`, `gate_held_write_commit_race`, Sign-off, Held writes and the shadow hold).
 - The model checks `SHADOW_HOLD` in `STATUS` reads only from 29 cycles after the last `COMMIT`, and two tests check it inside the hold with no order or report in flight (`gate_shadow_hold_status`, `gate_held_write_hold_edge`).
-- Design Review case S4 (a report's key deleted and inserted again between its prefetch and its commit) is reached by no test, and the tests named for S1, S6, T1, T4 and T6 reach their cases only in part, as the Design Review states row by row.
+- The tests named for Design Review cases S1, S6, T1, T4 and T6 reach their cases only in part, as the Design Review states row by row.
 - No directed kill unit test releases the overflow set during an account search, which only the random request streams reach (`kill_1`, `kill_2`).
 - The equivalence proofs of mutants m021, m025 and m042 run at small sizes with the inputs kept to the enclosing unit's rules (`make mutants-equiv`, Mutants, Equivalence proofs).
 - The free-list and egress proofs are bounded (depths 40, 40 and 18), and no proof covers liveness, a second reset, parity errors or the egress drain strobes (`make formal`, Formal Proofs, Limits).
