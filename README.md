@@ -84,8 +84,9 @@ Built and tested:
 ## Build and test
 
 The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with ABC,
-Yices and Bitwuzla, eqy, Python 3, ccache, the OpenROAD flow scripts for synthesis, timing and
-layout, and Icarus Verilog for the netlist reset check. The test command is:
+Yices and Bitwuzla, eqy, Python 3 (with NumPy for `make book-full-rate`), ccache, the OpenROAD
+flow scripts for synthesis, timing and layout, and Icarus Verilog for the netlist reset check. The
+test command is:
 
 ```
 make ci
@@ -150,15 +151,15 @@ in Sign-off, Checks against the reference model.
 Release 1.0 is not declared yet. Its sign-off still lacks a full-size `make synth` and `make sta`
 run and one `make netlist-test` run of the release RTL, and the layouts listed below.
 
-- After a list parity error a session or account pass over a full book scans every order-store slot, at 25 to 230 cycles per cancel instead of 8, because only the lists record the slots of a scope (`cancel_gen_scan_scope`, a known-issue test of `make test`, Design Review W4).
+- After a list parity error a session or account pass over a full book scans every order-store slot, at 25 to 230 cycles per cancel instead of 8, because only the lists record the slots of a scope (`cancel_gen_scan_scope`, a known-issue test of `make test`, Design Review case W4).
 - Separate passes follow one another at the walker's turnaround, 25.0 cycles per pass for 32 account passes of one order each, and the specification sets no interval between passes (`gate_cancel_rate`).
-- Kill requests that find the 32-place request queue full wait in an overflow set for the release of its newest request, which at one write every second cycle needs a request still queued 68 cycles after its write (`kill_1`, `kill_2`, Design Review T16).
+- Kill requests that find the 32-place request queue full wait in an overflow set until its newest request is due, so while the queue stays full each further request delays them, as the specification states. At one write every second cycle this needs a request still queued 68 cycles after its write (`kill_1`, `kill_2`, Design Review case T16).
 - A report that stops in mid-message keeps the shadow hold, and with it a held banked write, until its `tlast` or reset, as the specification states, and other table commands answer `SLVERR` meanwhile (`gate_report_hold_commit`, Sign-off, Held writes and the shadow hold).
 - During a pass the ingress slows to about one 48-byte message in 13 cycles at full load, and a cancel image of 57 bytes or more holds released messages until the pass ends, as the specification states (`gate_cancel_rate`, `gate_cancel_long_image`).
 - The lookup missed its layout in both runs on the corrected port timing, because detailed placement found no place for a few of its hold or slew buffers. Its best run met setup and repaired hold to +0.01 ps at the clock tree step (`make pnr UNIT=lookup`, Sign-off, Layout per unit).
 - The exposure's first layout missed hold at the fast corner by 6.0 ps on a path into a macro, and its second run, with its own port latency and a hold repair margin, has not been made (`make pnr UNIT=exposure`, Sign-off, Layout per unit).
-- The scope lists have not been laid out, for want of time in the runs so far (`make pnr UNIT=scope_lists`).
-- Six units stay past 40,000 cells at their smallest build and are not laid out, because a smaller layout needs a split of their RTL. Their timing figure is the whole block's after synthesis (`make synth-unit`, Sign-off, Units not laid out).
+- The scope lists have not been laid out, for want of time in the runs so far (`make pnr UNIT=scope_lists`, Sign-off, Layout per unit).
+- Six units stay past 40,000 cells at their smallest build and are not laid out, because a smaller layout needs a split of their RTL. Their timing figure is the whole block's after synthesis (`make synth-unit`, `make synth-units`, Sign-off, Units not laid out).
 - The verdict, framer, hold line, sequencer and notice layouts were measured with the earlier port timing, which gave every input its budget from the clock port rather than from a clock tree (`make pnr`, Sign-off, Port timing).
 - Timing of the whole block is measured after synthesis only, without placement, wire delay or a clock tree, because the block is laid out unit by unit (`make synth`, `make sta`, Sign-off, Timing after synthesis).
 - The template and session read selects that the extractors drive into the table access are single wires with about 3,300 loads, which pass with 1.5 ns of slack after synthesis but have not been placed (`make synth`, `make sta`).
@@ -172,9 +173,9 @@ run and one `make netlist-test` run of the release RTL, and the layouts listed b
 - Parity errors in the book index, the order store, the free list and the walker's record cannot be injected at the ports, so the tests force them in the RAM models or through a bound checker (`gate_cancel_store_parity`, `gate_free_list_parity`).
 - Under the race rule the gate may apply a report or count it as unknown, so the tests accept either outcome and check the state against the one taken, and the gate counted all 54 racing reports of Design Review case S4 unknown, so no applied report of that case has been checked (`gate_race_unknown`, `gate_race_reinsert`).
 - The held-write tests check the release rule of a held banked write only where the order-side hold ends the hold, and no test arms `PARITY_INJECT` or writes `COMMIT` around the release of a write that a report holds (`gate_held_write_inject`, `gate_held_write_commit_race`, Sign-off, Held writes and the shadow hold).
-- The model checks `SHADOW_HOLD` in `STATUS` reads only from 29 cycles after the last `COMMIT`, and two tests check it inside the hold with no order or report in flight (`gate_shadow_hold_status`, `gate_held_write_hold_edge`).
-- The tests named for Design Review cases S1, S6, T1, T4 and T6 reach their cases only in part, as the Design Review states row by row.
+- The model checks `SHADOW_HOLD` in `STATUS` reads only from 29 cycles after the last `COMMIT`, because it does not predict the bit while that bank switch and its hold may still run, and only two tests check the bit inside the hold, with no order or report in flight (`gate_shadow_hold_status`, `gate_held_write_hold_edge`, Sign-off, Held writes and the shadow hold).
+- The tests named for Design Review cases S1, S6, T1, T4 and T6 reach only part of each case, because their stimulus leaves out one condition of it, such as an audit stall during a pass or an ended order at the walker's cursor, as the Design Review states case by case (`book_1`, `gate_state_parity`, `gate_cancel_rate`, `gate_cancel_cursor`, `gate_cancel_egress`).
 - No directed kill unit test releases the overflow set during an account search, which only the random request streams reach (`kill_1`, `kill_2`).
-- The equivalence proofs of mutants m021, m025 and m042 run at small sizes with the inputs kept to the enclosing unit's rules (`make mutants-equiv`, Mutants, Equivalence proofs).
+- The equivalence proofs of mutants m021, m025 and m042 are made at small sizes only, and those of m021 and m025 hold only for inputs kept to the enclosing unit's rules, so they say nothing of other sizes or of inputs outside those rules (`make mutants-equiv`, Mutants, Equivalence proofs).
 - The free-list and egress proofs are bounded (depths 40, 40 and 18), and no proof covers liveness, a second reset, parity errors or the egress drain strobes (`make formal`, Formal Proofs, Limits).
 - One branch of the cancel builder, its lead held at its floor, is reached by no test, because it needs 2^30 cycles without a take (`make coverage-report`, Test Plan, Coverage holes).
