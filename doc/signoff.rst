@@ -1,11 +1,9 @@
 Sign-off
 ========
 
-This document holds the measurements behind the figures that Ortona-PTR, Measured results gives,
-and the long reasons behind its known issues: the conditions and details of the measured results,
-the continuous-integration run and its time, the netlist checks, timing after synthesis, area per
-unit and layout per unit. Each figure is given with the make target that measured it, and with
-what was run and what was not.
+This document gives the conditions and runs behind the figures of Ortona-PTR, Measured results,
+and the longer reasons behind its known issues. Each figure is given with the make target that
+measured it, and with what was run and what was not.
 
 Measured results
 ----------------
@@ -263,10 +261,10 @@ Time limits
 ~~~~~~~~~~~
 
 A run is stopped after ``TEST_TIMEOUT`` seconds of wall clock (600) and a build after
-``BUILD_TIMEOUT`` seconds (3600, about four times the CPU time of ``gate_default``, the longest
-build, in the run given under CI time). Either is killed with its whole process group and counts as failed,
-as does a build or run ended by a signal, and every test of a failed build fails with the build's
-reason.
+``BUILD_TIMEOUT`` seconds (3600, about three and a half times the CPU time of ``gate_default``,
+the longest build, in the run given under CI time). Either is killed with its whole process group
+and counts as failed, as does a build or run ended by a signal, and every test of a failed build
+fails with the build's reason.
 
 A mutant or a test build that runs into its wall-clock limit is ended by killing every process of
 its builds and runs except make, which then exits by itself and gives its jobserver tokens back.
@@ -586,7 +584,8 @@ lookup). The verdict, framer, hold line, sequencer and notice units passed with 
 and their rows below are its figures. The framer and the notice were run again with the earlier
 model on the current flow and gave the same figures to the tenth of a picosecond.
 ``syn/hold_repair.tcl`` lifts the flow's cap on hold buffers for the clock tree and global routing
-steps, because the verdict unit stopped at that cap (729 buffers) with the earlier model.
+steps, because the ports of a unit laid out alone stand for flops of other units whose clock latency
+is only estimated. The verdict unit stopped at that cap (729 buffers) with the earlier model.
 
 Results
 ~~~~~~~
@@ -808,12 +807,15 @@ The lookup missed in both runs on this model. In the first run, at 120 ps, hold 
 tree step inserted 11,858 buffers and nine of them found no place. In the second run, at its own 360
 ps, the clock tree step found no setup violation and repaired hold to +0.01 ps with 5,398 buffers,
 and then two of the 104 buffers that global routing added for slew found no place within the
-detailed placer's reach. Both runs are the two attempts, so the lookup is listed in Ortona-PTR,
-Known issues, with the second run as its best figure.
+detailed placer's reach. These two runs are both of its attempts, so the lookup is listed in
+Ortona-PTR, Known issues, with the second run as its best figure.
 
 The exposure's first run routed with no violation and met setup at both corners and hold at WC, but
 missed hold at BC by 6.0 ps on a path from a flop into a macro. Its second run, with its own 225 ps
 figure and a 20 ps hold repair margin (``syn/config.mk``), has not been run yet.
+
+The scope lists come under 40,000 cells at their reduced sizes (35,454 cells and 17 macros, see
+Sizes of the large units), but they have not been laid out, for want of time in the runs so far.
 
 Earlier attempts with the earlier port model are not counted as attempts of this model. The
 checks unit reached +412.2 ps after global routing and the kill unit +272.6 ps, and both had
