@@ -4,7 +4,8 @@ Test Plan
 The block is verified by simulation of the unit and top-level testbenches in the CI list, each
 with its own scoreboard or reference model, and by coverage of that list. This plan ties every
 feature and rule of the interface specification to the cover points that show it happened in
-simulation and to the tests that reach them. It does not restate the checks of each test.
+simulation and to the tests that reach them. For the tests added with mass cancel and the state
+core, and for the directed top-level tests, it also states what each test checks.
 
 Coverage
 --------
@@ -301,7 +302,7 @@ an earlier form, in which the model took the bank and the injection that the gat
    * - Rule
      - Sections
      - Tests
-   * - Cancel k of a pass leaves at the pass start + 8k, one cancel every 8 cycles, for full-book session, account and global passes and for lists of one order (global pass over 64 single-order sessions, account pass over one order of every session)
+   * - Cancel k of a pass leaves at the pass start + 8k, one cancel every 8 cycles, at default sizes for session, account and global passes over at least 1,000 orders of their scope beside 48-byte orders that are released or rejected, and for lists of one order (global pass over 64 single-order sessions, account pass over one order of every session)
      - Kill and mass cancel
      - ``gate_cancel_rate``
    * - A pass never builds a cancel from an order-store entry with bad parity, skips the order and goes on, and the error is logged as table 9 with the slot, in a session walk and an account walk
@@ -316,29 +317,29 @@ an earlier form, in which the model took the bank and the injection that the gat
    * - A release from the cycle before the choice to the take, of a lower account in the chosen group, of a lower group, of a session or of the chosen account, never changes an account pass's choice; a release of the chosen scope up to the take cycle is served by that pass and one in the cycle after causes a second pass, for account and session passes
      - Kill and mass cancel
      - ``kill_1``, ``kill_2``, ``kill_default``
-   * - The walker counts a kill only once the write that set it is released, so no cancel is built for an order before it has left the egress and none leaves ahead of it (review case T3)
+   * - The walker counts a kill only once the write that set it is released, so no cancel is built for an order before it has left the egress and none leaves ahead of it (Design Review case T3)
      - Kill and mass cancel
      - ``gate_cancel_release_race``
    * - A parity error in the cancel image, cancel template or session entry read by a build is a parity event per cancel, logged with that table and index, and the cancel is still built from the stored data
      - Kill and mass cancel; Checks, Parity
      - ``gate_cancel_build_parity``
    * - The cancel image, cancel template and LAYOUT are read in the bank active when the cancel is built, with a COMMIT during the pass
-     - Kill and mass cancel, Control
+     - Kill and mass cancel; Control
      - ``gate_cancel_commit``
    * - A cancel image of 57 bytes or more takes every message boundary and released messages wait until the pass ends
      - Kill and mass cancel
      - ``gate_cancel_long_image``
    * - A cancel is built from the cancel image and cancel template of the session's LAYOUT, for layouts 2 and 3, absent fields left as the image has them and PRICE in ticks whatever the scale
-     - Kill and mass cancel, Entry layouts
+     - Kill and mass cancel; Entry layouts
      - ``gate_cancel_upper_layouts``
    * - Every pass cancels exactly the live orders of its scope whose kill is set, in list order, with audit records, under random books, load, egress and audit backpressure, a session and an account pass in turn, and a clearing write with MASS_CANCEL that cancels nothing
      - Kill and mass cancel
      - ``gate_cancel_random_1``, ``gate_cancel_random_2``
    * - A report held mid-message across a COMMIT keeps SHADOW_HOLD and the TABLE_BUSY of a banked write until its ready cycle r_sched + T_R, with no time limit, and TABLE_BUSY clears within 64 cycles of the end of the hold; before the banked write, state-table reads and writes, reads of both banks and a reference-price write complete in their usual time during the hold; while the write waits, table commands answer SLVERR and register writes, COUNTER_CLEAR, kill writes and orders on the new bank go on; the report is applied with the entries of its first beat's bank
-     - Control, Shadow hold; Table access; review case T8
+     - Control, Shadow hold; Table access; Design Review case T8
      - ``gate_report_hold_commit``, ``gate_shadow_hold_report`` (short gap)
    * - A further COMMIT during that hold flips the bank at its own w + 4 and the held banked write lands in the shadow bank after the second flip
-     - Control, Shadow hold; review case T8
+     - Control, Shadow hold; Design Review case T8
      - ``gate_report_hold_two_commits``
    * - A banked write held by a report keeps the entry and index it took when its TABLE_CONTROL write was accepted while DATA and TABLE_INDEX are rewritten, every other table command answers SLVERR and changes neither a table nor DATA, and the entry lands in the shadow bank of the end of the hold, also after a second COMMIT during the hold, where its readback and the verdicts of orders on it after the next COMMIT show it. The same holds for a write held by the order-side hold alone, with the DATA writes and a second COMMIT inside its 24 cycles
      - Control, Shadow hold; Table access
@@ -361,7 +362,7 @@ an earlier form, in which the model took the bank and the injection that the gat
    * - A report committed less than 32 cycles after the insert of its key, or a fill after a replace ack committed less than 32 cycles after its replace, is either applied or counted in REPORTS_UNKNOWN without effect, and counters and state read back match the outcome chosen; at 32 cycles and more it is applied
      - State and commit order
      - ``gate_race_unknown``
-   * - A report whose key is deleted after its prefetch, by the commit of a report that ends the order, and inserted again before its own commit by a new order of another account, in 54 cases: the ending report's commit moved by 0 to 3 cycles by an unrelated order, the racing report 6 to 10 cycles behind it and the insert in every cycle between the two report commits. Every case must fall in that window by the recorded cycles, the commit rules and the prefetch deadline of r_sched + 16 (State Core Design, Timeline of a report). The racing report is either applied to the new order or counted in REPORTS_UNKNOWN without effect, and the new order's state and the old order's slot, exposure and position read back equal to the outcome chosen (review case S4)
+   * - A report whose key is deleted after its prefetch, by the commit of a report that ends the order, and inserted again before its own commit by a new order of another account, in 54 cases: the ending report's commit moved by 0 to 3 cycles by an unrelated order, the racing report 6 to 10 cycles behind it and the insert in every cycle between the two report commits. Every case must fall in that window by the recorded cycles, the commit rules and the prefetch deadline of r_sched + 16 (State Core Design, Timeline of a report). The racing report is either applied to the new order or counted in REPORTS_UNKNOWN without effect, and the new order's state and the old order's slot, exposure and position read back equal to the outcome chosen (Design Review case S4)
      - State and commit order; Open-order book
      - ``gate_race_reinsert``
    * - A bad free-list entry is dropped, is one parity event logged as table 14 index 0, and its slot is lost until reset, so the book fills one order short of NUM_ORDERS until a reset
@@ -403,7 +404,7 @@ an earlier form, in which the model took the bank and the injection that the gat
    * - An egress stall of three quarters of a 300-cancel session pass leaves most of its cancels overdue. No cancel is presented before its due cycle, and overdue cancels leave back to back, or once the audit FIFO is full at the pace of the audit stream, one 5-beat record for every cancel
      - Kill and mass cancel
      - ``gate_cancel_long_stall``
-   * - An account pass of ten orders under full load of 48-byte orders on every session, with the egress always ready, leaves released beats waiting behind its cancels. Once the last cancel has left and the egress FIFO has drained, every message admitted in the next 3,000 cycles leaves exactly 32 cycles after it arrived, and at least 400 such messages are checked (review case R5)
+   * - An account pass of ten orders under full load of 48-byte orders on every session, with the egress always ready, leaves released beats waiting behind its cancels. Every message admitted after the egress FIFO has drained, up to 3,000 cycles after the last cancel left, leaves exactly 32 cycles after it arrived, and at least 400 such messages are checked (Design Review case R5)
      - Order ingress, Flow control; Order ingress, Timing; Kill and mass cancel
      - ``gate_cancel_latency_recovery``
    * - Host reads of the scope lists at the first two indexes past the table, at its size rounded up to a power of two and 64 above that, and at the largest ``TABLE_INDEX`` answer ``SLVERR``
@@ -413,10 +414,10 @@ an earlier form, in which the model took the bank and the injection that the gat
      - Table access
      - ``lists_1``, ``lists_2``, ``lists_default``
    * - Kills of every scope are set and cleared through ``KILL_CONTROL`` while random new orders, cancels, replaces and fills run on all 64 sessions with the report port kept full and the output streams stalled at random. COMMITs with new account and instrument config land in the traffic, each with the copy for the other bank written at once so that it meets the shadow hold, and the host replaces account exposure entries. Every verdict, egress beat, notice, audit record and counter, the kill registers read during the run and ``IRQ_STATUS`` are checked against the model, and the exposure, position, order-store, book-index and scope-list entries are read back after the run
-     - Kill and mass cancel, Control, State and commit order
+     - Kill and mass cancel; Control; State and commit order
      - ``gate_state_churn``
    * - The same traffic with field and limit values at their edges: quantities of 1, 2^31 and 2^32 - 1, prices near plus and minus 2^62 whose notionals saturate, prices on the collar boundary and one tick beyond it, a zero collar, a ``MAX_QUANTITY`` of 1, ``MAX_NOTIONAL`` at 2^63 - 1 and one below, open limits of 0, 1 and the top of their fields, account exposure written by the host near the top of its 48-bit and 64-bit fields so that the limit sum must not wrap, fills of 0, of the open quantity and of 2^32 - 1, and the last session, account and instrument
-     - Checks, Exposure and position, Open-order book
+     - Checks; Exposure and position; Open-order book
      - ``gate_state_edges``
 
 Directed tests of timing, state and review cases
@@ -424,7 +425,7 @@ Directed tests of timing, state and review cases
 
 The top-level tests below set up each case at fixed cycle distances and check every verdict,
 counter and egress beat against the model, as every top-level test does. Most of them answer a case
-of the Design Review document.
+of the Design Review.
 
 .. list-table:: Directed top-level tests
    :header-rows: 1
@@ -467,7 +468,7 @@ of the Design Review document.
      - Kill and mass cancel
      - ``gate_kill_timing``
    * - With an account and account 0 killed, a new order on either layout whose ``ACCOUNT`` lies beyond the table and matches one of them in its low bits (``NUM_ACCOUNTS``, the account plus m x ``NUM_ACCOUNTS`` for m of 1 to 4 and each further power of two within the field's width, and the largest such alias the field holds) is rejected with ``FIELD``, and so is a replace of the killed account's live order with an alias. A new order and a replace of a template without ``ACCOUNT`` are rejected with ``FIELD`` while the bytes where layout 0 places the field hold a killed account. An order and a replace for the killed account itself are rejected with ``KILLED``, an order for an unkilled account is released, and an order beyond the table in a killed session is rejected with ``KILLED``
-     - Kill and mass cancel; Checks, Required fields
+     - Kill and mass cancel; Templates and extraction, Required fields
      - ``gate_kill_account_range``, ``gate_kill_account_range_default``
    * - An order committing 2 to 8 cycles before or after the cancel confirm of an order at the account's limit, and a sell committing 2 to 8 cycles before or after the fill that gives its position, see the report only when they commit after it (``EXPOSURE`` and ``SHORT_SELL`` before it). The exposure and the order state are read back
      - State and commit order
