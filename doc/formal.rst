@@ -79,11 +79,10 @@ first cycles after reset, up to its depth, and says nothing about later cycles.
 
 The free list and egress are bounded because the contents of their storage (the SRAM ring and the
 64-entry fifo) outlive any induction depth, and pdr did not close in the time tried, which each
-sby file states. The egress order checks read the fifo data
-path, which makes them far slower to solve than the others, so they run as a separate task at a
-smaller depth. First beats can reach the egress from cycle 6, so ``egress.order`` covers 12 cycles
-of traffic and ``egress.control`` 34. The free list finishes its init sweep in cycle 18 and then
-has 22 cycles of traffic.
+sby file states. The egress order checks read the fifo data path, which makes them far slower to
+solve than the others, so they run as a separate task at a smaller depth. First beats can reach
+the egress from cycle 6, so ``egress.order`` covers 12 cycles of traffic and ``egress.control``
+34. The free list finishes its init sweep in cycle 18 and then has 22 cycles of traffic.
 
 On the shared 8-core build machine, with other jobs running, ``make formal`` with one job took
 3 minutes 54 seconds, and all nine proofs passed. The longest proofs were the sequencer (71 s), the
