@@ -162,7 +162,7 @@ mutants:
 	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
 	+$(MAKE) mutants-equiv
 
-# eqy proofs of the equivalent rows, also run by make mutants
+# eqy or SymbiYosys proofs of the equivalent rows, also run by make mutants
 EQUIV_TIMEOUT ?= 3600
 
 .PHONY: mutants-equiv
