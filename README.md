@@ -74,8 +74,8 @@ Built and tested:
 | Folder | Content |
 | --- | --- |
 | `rtl/` | RTL, file list `ptg_gate.f`, bound checkers in `chk/` (list `ptg_chk.f`), interfaces in `if/`, lint waivers in `lint/` |
-| `dv/` | reference model in `model/`, top-level testbench in `tb/`, unit testbenches in `unit/`, SRAM macro models in `models/`, test, build and time lists in `tests/`, test inputs in `tests/cases/`, cover modules and coverage exclusions in `cover/`, formal harnesses in `formal/`, mutant table and equivalence proofs in `mutants/` |
-| `doc/` | interface specification (`interface.rst`) with its generated hash rows (`hash_rows.inc`), state-core design (`state_core.rst`), design review (`design_review.rst`), test plan (`test_plan.rst`), formal proofs (`formal.rst`) and sign-off (`signoff.rst`) |
+| `dv/` | reference model in `model/`, top-level testbench in `tb/`, unit testbenches in `unit/`, SRAM macro models in `models/`, test, build and time lists in `tests/`, test inputs in `tests/cases/`, cover modules and coverage exclusions in `cover/`, formal harnesses in `formal/`, mutant table, equivalence proofs and the Mutants document in `mutants/` |
+| `doc/` | the Interface Specification with its generated hash rows, the State Core Design, the Design Review, the Test Plan, the Formal Proofs and the Sign-off |
 | `syn/` | ASAP7 flow configuration with its table of layout units, clock and port constraints, timing script, layout report script, hold-repair script, elaboration script |
 | `sw/` | C register header |
 | `scripts/` | test runner, coverage report, formal proof runner, mutation flow, per-unit area table, layout report check, netlist conversion of `make netlist-sim`, BOOK_FULL probability estimate, hash table generator, register header check |
