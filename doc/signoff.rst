@@ -564,18 +564,18 @@ unrouted net or a router violation.
 Port timing
 ~~~~~~~~~~~
 
-In the block every unit port is driven or read by a flop of another unit on the same clock tree.
-A unit laid out alone instead sees its ports, so the port budgets are given against a virtual
-clock (``port_clk``) whose source latency stands for the clock tree's insertion delay. The default
-figure is 120 ps, the smallest latency of the hold line's clock tree at the fast corner after its
-clock tree step (121 ps, against 199 to 228 ps at the slow corner). The smallest figure is taken so
-that no input gets more hold margin than the block gives it. Until the tree is built, ``clk``
-carries the same figure as ideal latency, so timing with ideal clocks (``make sta``,
-``make sta-unit``) is unchanged: ``make sta-unit UNIT=framer`` gives the same worst slack and
-failing endpoints under both port models. CTS balances the flops of the lookup and the exposure
-against the clock pins of their macros, so their trees run far deeper, and each takes the smallest
-latency of its own tree at the fast corner from its first run: 360 ps for the lookup and 225 ps for
-the exposure.
+In the block every unit port is driven or read by a flop of another unit on the same clock tree. A
+unit laid out alone instead sees its ports, so the port budgets are given against a virtual clock
+(``port_clk``) whose source latency stands for the clock tree's insertion delay. The default figure
+is 120 ps, the smallest latency of the hold line's clock tree at the fast corner after its clock
+tree step in ``make pnr UNIT=hold_line`` (121 ps, against 199 to 228 ps at the slow corner). The
+smallest figure is taken so that no input gets more hold margin than the block gives it. Until the
+tree is built, ``clk`` carries the same figure as ideal latency, so timing with ideal clocks
+(``make sta``, ``make sta-unit``) is unchanged: ``make sta-unit UNIT=framer`` gives the same worst
+slack and failing endpoints under both port models. CTS balances the flops of the lookup and the
+exposure against the clock pins of their macros, so their trees run far deeper, and each takes the
+smallest latency of its own tree at the fast corner from its first run: 360 ps for the lookup and
+225 ps for the exposure.
 
 Before this model the port delays were given against ``clk`` itself, so every input arrived 60 ps
 after the clock port while the propagated clock reached the unit's flops hundreds of picoseconds
