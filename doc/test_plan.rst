@@ -34,7 +34,8 @@ earlier one.
    * - Branch coverage of the block
      - 90% or more of the branch points
    * - Cover points of this plan
-     - every cover point hit at least once, every bin of a covergroup point included
+     - every cover point of the coverage data named in this plan and hit at least once, every bin
+       of a covergroup point included
    * - Coverage data
      - every passing test of the list wrote data after the last build of its testbench
 
