@@ -101,7 +101,7 @@ runs `make ci`. The targets:
 | `make lint` | Runs Verilator `-Wall` and slang on the default build, the build with every optional feature left out and the synthesis view, and Verible on every RTL and checker source. |
 | `make elab` | Yosys reads the whole design and fails on latches, combinational loops and undriven or multiply driven nets. |
 | `make formal` | Runs the SymbiYosys proofs of the hold line, FIFO, free list, sequencer and egress (Formal Proofs, Proofs). |
-| `make test` | Checks `sw/ptg_regs.h` against the interface specification, then builds and runs the unit and top-level tests of `dv/tests/list.txt`. |
+| `make test` | Checks `sw/ptg_regs.h` against the Interface Specification, then builds and runs the unit and top-level tests of `dv/tests/list.txt`. |
 | `make test-one T=<test>` | Builds and runs one test of the list. |
 | `make coverage`, `make coverage-report` | Runs the tests (`make coverage` only) and reports line, branch and cover-point coverage against the criteria of Test Plan, Coverage. |
 | `make mutants`, `make mutants-equiv` | Runs every must-kill and waived mutant against its test, then proves the rows marked equivalent (Mutants, Running). |
