@@ -528,9 +528,10 @@ book run was stopped in technology mapping. The extractor, cancel builder and co
 parameter that shrinks them, so they were not run, and their default-size figures in Area per unit
 stand for them.
 
-Only the scope lists come under 40,000 cells. In the other units package constants rather than top
-parameters set most of the logic, so no smaller build of the throttle, position, extractor, cancel
-builder or control exists without a change to the RTL, and grouping units only adds cells:
+Of the units measured, only the scope lists come under 40,000 cells. In the other units package
+constants rather than top parameters set most of the logic, so no smaller build of the throttle,
+position, extractor, cancel builder or control exists without a change to the RTL, and grouping
+units only adds cells:
 
 * the throttle keeps its session TAT table of 64 sessions in flops, its order slots, its report
   queues of 64-bit times and its rate arithmetic,
@@ -827,9 +828,11 @@ buffers.
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-Six units stay past 40,000 cells at their smallest build, so none of them is laid out. A smaller
-layout of any of them needs a split of its own RTL, and the router took about 18 GB at 60,000 cells
-on the 24 GB machines used here. Their timing figure is that of the whole block after synthesis
+The six units below are not laid out. Five of them stay past 40,000 cells at their smallest build,
+so a smaller layout of any of them needs a split of its own RTL. The book's synthesis at reduced
+sizes was stopped in technology mapping, so whether that build comes under 40,000 cells is not
+known, and its row gives the default size. The router took about 18 GB at 60,000 cells on the
+24 GB machines used here. The timing figure of the six is that of the whole block after synthesis
 (Timing after synthesis): no endpoint of the block is below +448.1 ps at the slow corner with ideal
 clocks, so none of these units is either. That figure has no placement, wires or clock tree.
 
