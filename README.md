@@ -159,7 +159,7 @@ run and one `make netlist-test` run of the release RTL, and the layouts listed b
 - The lookup missed its layout in both runs on the corrected port timing, because detailed placement found no place for a few of its hold or slew buffers. Its best run met setup and repaired hold to +0.01 ps at the clock tree step (`make pnr UNIT=lookup`, Sign-off, Layout per unit).
 - The exposure's first layout missed hold at the fast corner by 6.0 ps on a path into a macro, and its second run, with its own port latency and a hold repair margin, has not been made (`make pnr UNIT=exposure`, Sign-off, Layout per unit).
 - The scope lists have not been laid out, for want of time in the runs so far (`make pnr UNIT=scope_lists`, Sign-off, Layout per unit).
-- Six units stay past 40,000 cells at their smallest build and are not laid out, because a smaller layout needs a split of their RTL. Their timing figure is the whole block's after synthesis (`make synth-unit`, `make synth-units`, Sign-off, Units not laid out).
+- Six units are not laid out, five because they stay past 40,000 cells at their smallest build and a smaller layout needs a split of their RTL, and the book because its synthesis at reduced sizes was stopped before its size was known. Their timing figure is the whole block's after synthesis (`make synth-unit`, `make synth-units`, Sign-off, Units not laid out).
 - The verdict, framer, hold line, sequencer and notice layouts were measured with the earlier port timing, which gave every input its budget from the clock port rather than from a clock tree (`make pnr`, Sign-off, Port timing).
 - Timing of the whole block is measured after synthesis only, without placement, wire delay or a clock tree, because the block is laid out unit by unit (`make synth`, `make sta`, Sign-off, Timing after synthesis).
 - The template and session read selects that the extractors drive into the table access are single wires with about 3,300 loads, which pass with 1.5 ns of slack after synthesis but have not been placed (`make synth`, `make sta`).
