@@ -1,9 +1,10 @@
 Formal Proofs
 =============
 
-Five units are proved with SymbiYosys at small sizes. Each harness drives its unit through the
-unit's ports and interfaces only, so the proofs survive internal changes, and is placed with its
-sby file in ``dv/formal/<unit>``. A harness resets the unit in the first cycle and never again.
+Five units are proved with SymbiYosys, the FIFO and the free list at small sizes and the hold
+line, sequencer and egress at the sizes of the block, which they take from the package. Each
+harness drives its unit through the unit's ports and interfaces only, so the proofs survive
+internal changes, and is placed with its sby file in ``dv/formal/<unit>``. A harness resets the unit in the first cycle and never again.
 Where the full history would be too large, a property follows one item (a cycle, a beat or a
 queue entry) that a free input chooses, so the proof holds for every choice. The same properties
 are written as concurrent assertions in the bound checkers and run in every simulation that
