@@ -139,7 +139,7 @@ inside the repository, so `FLOW_DIR` or `BUILD_DIR` must name a folder elsewhere
 | Line coverage of the RTL units, whole block | 90% | 100.0%, 911 of 911 points (11 lines and the branches of 1 line left out with reasons), merged over the 154 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
 | Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,335 of 1,336 points, same run | `make ci` (coverage phase) |
 | Cover points of the test plan hit | all | 84 of 84, same run | `make ci` (coverage phase) |
-| Formal proofs at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in Formal Proofs, Proofs) | every proof passes | 9 of 9 pass, the longest (sequencer, pdr) in 79 s on two cores | `make formal` (static phase of `make ci`) |
+| Formal proofs, the FIFO and free list at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in Formal Proofs, Proofs) | every proof passes | 9 of 9 pass, the longest (sequencer, pdr) in 79 s on two cores | `make formal` (static phase of `make ci`) |
 | Planted RTL faults caught (58 rows, 31 in control logic: 55 must-kill, 3 proved equivalent, none waived) | all must-kill rows | 55 of 55 must-kill rows killed and 3 of 3 equivalent rows (m021, m025, m042) proved, in the two-core run of Sign-off, CI time | `make mutants` (mutation phase of `make ci`, which also runs `make mutants-equiv`) |
 | Wall time of `.ci/run` on a clean clone pinned to two cores, on a loaded machine (Sign-off, CI time) | ten minutes aimed at, 120 minutes at most | 86.8 minutes (5,208 s wall, 8,114 CPU s), passed with 154 tests passed and 0 failed, the known-issue test failing as listed | `.ci/run` (`make ci`) |
 
