@@ -1,9 +1,10 @@
 Formal Proofs
 =============
 
-Five units are proved with SymbiYosys at small sizes. Each harness drives its unit through the
-unit's ports and interfaces only, so the proofs survive internal changes, and is placed with its
-sby file in ``dv/formal/<unit>``. A harness resets the unit in the first cycle and never again.
+Five units are proved with SymbiYosys, the FIFO and the free list at small sizes and the hold
+line, sequencer and egress at the sizes of the block, which they take from the package. Each
+harness drives its unit through the unit's ports and interfaces only, so the proofs survive
+internal changes, and is placed with its sby file in ``dv/formal/<unit>``. A harness resets the unit in the first cycle and never again.
 Where the full history would be too large, a property follows one item (a cycle, a beat or a
 queue entry) that a free input chooses, so the proof holds for every choice. The same properties
 are written as concurrent assertions in the bound checkers and run in every simulation that
@@ -79,11 +80,10 @@ first cycles after reset, up to its depth, and says nothing about later cycles.
 
 The free list and egress are bounded because the contents of their storage (the SRAM ring and the
 64-entry fifo) outlive any induction depth, and pdr did not close in the time tried, which each
-sby file states. The egress order checks read the fifo data
-path, which makes them far slower to solve than the others, so they run as a separate task at a
-smaller depth. First beats can reach the egress from cycle 6, so ``egress.order`` covers 12 cycles
-of traffic and ``egress.control`` 34. The free list finishes its init sweep in cycle 18 and then
-has 22 cycles of traffic.
+sby file states. The egress order checks read the fifo data path, which makes them far slower to
+solve than the others, so they run as a separate task at a smaller depth. First beats can reach
+the egress from cycle 6, so ``egress.order`` covers 12 cycles of traffic and ``egress.control``
+34. The free list finishes its init sweep in cycle 18 and then has 22 cycles of traffic.
 
 On the shared 8-core build machine, with other jobs running, ``make formal`` with one job took
 3 minutes 54 seconds, and all nine proofs passed. The longest proofs were the sequencer (71 s), the
