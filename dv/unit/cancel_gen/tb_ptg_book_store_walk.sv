@@ -8,6 +8,9 @@ module tb_ptg_book_store_walk;
   localparam int AnswerLatency = 4;
   localparam int FailPrintLimit = 20;
   localparam int HotSlots = 8;
+  localparam int BadAnswerTarget = 10;
+  localparam int DirectedLimit = 10_000;
+  localparam int None = -1;
 
   logic         clk;
   logic         rst_n;
@@ -86,6 +89,8 @@ module tb_ptg_book_store_walk;
   int last_ram_write;
   int expected_cycle[$];
   int expected_slot[$];
+  bit directed;
+  int directed_slot;
 
   task automatic fail(input string text);
     failures++;
@@ -160,7 +165,11 @@ module tb_ptg_book_store_walk;
       write = cycle % 6 == write_position[0] || cycle % 6 == write_position[1];
       write_slot = pick_slot();
       write_entry = random_entry();
-      if (!walk_read || $urandom_range(99) < 20) begin
+      if (directed) begin
+        write = 1'b0;
+        walk_read = directed_slot != None;
+        if (walk_read) walk_slot = slot_t'(directed_slot);
+      end else if (!walk_read || $urandom_range(99) < 20) begin
         walk_read = $urandom_range(99) < 80;
         walk_slot = pick_slot();
       end
@@ -170,14 +179,16 @@ module tb_ptg_book_store_walk;
       // Parity flips go to a stored word with no write queued or in flight and no read in
       // flight, so that the model knows which answers must carry the error.
       if (dut.queue_count == '0 && dut.walk_stage == '0 && !walk_read
-          && cycle - last_ram_write > 4 && $urandom_range(
+          && cycle - last_ram_write > 4 && (directed || $urandom_range(
               99
-          ) < 40) begin
+          ) < 40)) begin
         int target;
         target = int'(pick_slot());
+        while (directed && model_bad[target]) target = int'(pick_slot());
         dut.u_ram.g_flop.mem[target][ORDER_WORD_WIDTH-1] ^= 1'b1;
         model_bad[target] = !model_bad[target];
         injections++;
+        if (directed) directed_slot = target;
       end
       if (write) begin
         model[int'(write_slot)] = write_entry;
@@ -204,6 +215,8 @@ module tb_ptg_book_store_walk;
     foreach (model[slot]) model[slot] = '0;
     foreach (model_bad[slot]) model_bad[slot] = 1'b0;
     read_percent = 50;
+    directed = 1'b0;
+    directed_slot = None;
     order_position = -1;
     report_position = -1;
     write_position = '{-1, -1};
@@ -233,13 +246,24 @@ module tb_ptg_book_store_walk;
       // heavier read load in the second half leaves the walker few free cycles
       if (cycle == cycle_limit / 2) read_percent = 100;
     end
+
+    // A seed can end the random phase with few answers of bad parity. Writes then stop, and the
+    // walker reads one flipped slot until the count is reached.
+    if (bad_answers < BadAnswerTarget) begin
+      int start;
+      $display("%0d answers with bad parity after the random phase", bad_answers);
+      directed = 1'b1;
+      start = cycle;
+      while (bad_answers < BadAnswerTarget && cycle - start < DirectedLimit) @(negedge clk);
+      directed = 1'b0;
+    end
     repeat (10) @(negedge clk);
 
     $display("%0d walker answers, %0d with a write to the slot after the read", answers, forwarded);
     if (answers < cycle_limit / 20) fail("too few walker answers");
     if (forwarded < 100) fail("too few writes met a read in flight");
     $display("%0d parity flips, %0d answers with bad parity", injections, bad_answers);
-    if (bad_answers < 10) fail("too few answers with bad parity");
+    if (bad_answers < BadAnswerTarget) fail("too few answers with bad parity");
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d failures)", failures);
     $finish;

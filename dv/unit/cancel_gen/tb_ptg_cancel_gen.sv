@@ -29,6 +29,7 @@ module tb_ptg_cancel_gen;
     int id;
     bit set;
     bit pass;
+    int request;
   } kill_write_t;
 
   // dut
@@ -403,6 +404,8 @@ module tb_ptg_cancel_gen;
   int visit_session[$];
   int visit_account[$];
   bit visit_killed[int];
+  bit visit_counted[int];
+  bit read_bad[int];
   int store_answer_cycle[$];
   int store_answer_slot[$];
   int window_ready[6];
@@ -423,6 +426,8 @@ module tb_ptg_cancel_gen;
         if (!bad_reads.exists(store_answer_slot[0])) bad_reads[store_answer_slot[0]] = 0;
         bad_reads[store_answer_slot[0]]++;
       end
+      read_bad[int'(walk_order.entry.clordid)] = walk_order.entry_error;
+      if (walk_order.entry_error && pass_running) pass_bad_read[int'(walk_order.entry.clordid)] = 1;
       visit_cycle.push_back(cycle);
       visit_order.push_back(int'(walk_order.entry.clordid));
       visit_session.push_back(int'(walk_order.entry.session));
@@ -517,7 +522,7 @@ module tb_ptg_cancel_gen;
 
   task automatic write_kill(int scope, int id, bit set, bit pass);
     kill_write_t write;
-    write = '{cycle: cycle, scope: scope, id: id, set: set, pass: pass};
+    write = '{cycle: cycle, scope: scope, id: id, set: set, pass: pass, request: None};
     kill_queue.push_back(write);
   endtask
 
@@ -525,6 +530,56 @@ module tb_ptg_cancel_gen;
     if (scope == int'(KILL_SESSION)) return id < NUM_SESSIONS;
     if (scope == int'(KILL_ACCOUNT)) return id < NUM_ACCOUNTS;
     return 1'b1;
+  endfunction
+
+  // request queue and overflow set
+  localparam int QueuePlaces = 32;
+  int request_cycle[$];
+  int request_release[$];
+  int queue_release[$];
+  int overflow_members[$];
+  int requests_settled;
+
+  // A request's release is settled from w + 4, once every message it waits for has started.
+  task automatic settle_requests();
+    while (requests_settled < request_cycle.size()
+           && request_cycle[requests_settled] + KILL_VISIBLE_DELAY <= cycle) begin
+      int written;
+      int due;
+      int last;
+      written = request_cycle[requests_settled];
+      due = earliest_start(written);
+      last = queue_release.size();
+      if (last >= QueuePlaces && queue_release[last-QueuePlaces] > written + 3) begin
+        if (overflow_members.size() != 0
+            && request_release[overflow_members[0]] <= written + 3) begin
+          overflow_members.delete();
+        end
+        overflow_members.push_back(requests_settled);
+        foreach (overflow_members[index]) request_release[overflow_members[index]] = due;
+      end else begin
+        if (last != 0 && queue_release[last-1] + 1 > due) due = queue_release[last-1] + 1;
+        queue_release.push_back(due);
+        request_release[requests_settled] = due;
+      end
+      requests_settled++;
+    end
+  endtask
+
+  // the request behind a shown kill, and whether it was released before cycle u
+  int source_global;
+  int source_session[NUM_SESSIONS];
+  int source_account[NUM_ACCOUNTS];
+
+  function automatic bit released_before(int request, int visit);
+    return request != None && request < requests_settled && request_release[request] < visit;
+  endfunction
+
+  // a set of a kill already set keeps the request it counts from
+  function automatic int shown_source(bit shown, int source, kill_write_t write);
+    if (!write.set) return None;
+    if (!shown) return write.request;
+    return source;
   endfunction
 
   // Kill writes are three cycles apart or more. The account passes of one order each space them
@@ -544,6 +599,11 @@ module tb_ptg_cancel_gen;
       kill_host.write = 1'b1;
       kill_host.write_data = {16'(write.id), 12'd0, write.pass, 2'(write.scope), write.set};
       if (id_in_range(write.scope, write.id)) begin
+        if (write.set || write.pass) begin
+          write.request = request_cycle.size();
+          request_cycle.push_back(cycle);
+          request_release.push_back(Never);
+        end
         kill_applied.push_back(write);
         if (write.pass) begin
           waiting_pass.push_back(write);
@@ -556,11 +616,23 @@ module tb_ptg_cancel_gen;
     while (kill_applied.size() != 0 && kill_applied[0].cycle + KILL_VISIBLE_DELAY <= cycle) begin
       write = kill_applied.pop_front();
       case (write.scope)
-        int'(KILL_SESSION): kill_session[write.id] = write.set;
-        int'(KILL_ACCOUNT): kill_account[write.id] = write.set;
-        default: kill_global = write.set;
+        int'(KILL_SESSION): begin
+          source_session[write.id] = shown_source(kill_session[write.id], source_session[write.id],
+                                                  write);
+          kill_session[write.id] = write.set;
+        end
+        int'(KILL_ACCOUNT): begin
+          source_account[write.id] = shown_source(kill_account[write.id], source_account[write.id],
+                                                  write);
+          kill_account[write.id] = write.set;
+        end
+        default: begin
+          source_global = shown_source(kill_global, source_global, write);
+          kill_global = write.set;
+        end
       endcase
     end
+    settle_requests();
   endtask
 
   // pass reference
@@ -573,6 +645,11 @@ module tb_ptg_cancel_gen;
   bit always_global;
   bit always_session[NUM_SESSIONS];
   bit always_account[NUM_ACCOUNTS];
+  int always_source_global;
+  int always_source_session[NUM_SESSIONS];
+  int always_source_account[NUM_ACCOUNTS];
+  int pass_visit[int];
+  bit pass_bad_read[int];
   int pass_visits;
   int passes;
   int scan_passes;
@@ -642,12 +719,17 @@ module tb_ptg_cancel_gen;
         pass_required.push_back(slot_order[live_slots[index]]);
       end
     end
+    pass_visit.delete();
+    pass_bad_read.delete();
     always_global = kill_global;
+    always_source_global = source_global;
     for (int session = 0; session < NUM_SESSIONS; session++) begin
       always_session[session] = kill_session[session];
+      always_source_session[session] = source_session[session];
     end
     for (int account = 0; account < NUM_ACCOUNTS; account++) begin
       always_account[account] = kill_account[account];
+      always_source_account[account] = source_account[account];
     end
   endtask
 
@@ -668,7 +750,13 @@ module tb_ptg_cancel_gen;
       if (visit_session[0] < NUM_SESSIONS && visit_account[0] < NUM_ACCOUNTS) begin
         visit_killed[visit_order[0]] = kill_global || kill_session[visit_session[0]]
             || kill_account[visit_account[0]];
+        visit_counted[visit_order[0]] = (kill_global && released_before(source_global, cycle))
+            || (kill_session[visit_session[0]]
+                && released_before(source_session[visit_session[0]], cycle))
+            || (kill_account[visit_account[0]]
+                && released_before(source_account[visit_account[0]], cycle));
       end
+      if (pass_running) pass_visit[visit_order[0]] = cycle;
       void'(visit_cycle.pop_front());
       void'(visit_order.pop_front());
       void'(visit_session.pop_front());
@@ -692,8 +780,8 @@ module tb_ptg_cancel_gen;
     if (order_insert[clordid] > cycle || order_end[clordid] < pass_start_cycle) begin
       fail($sformatf("handed order %0d not live in the pass", clordid));
     end
-    if (bad_entry.exists(order_slot[clordid])) begin
-      fail($sformatf("cancel built from order %0d, whose entry has bad parity", clordid));
+    if (read_bad.exists(clordid) && read_bad[clordid]) begin
+      fail($sformatf("cancel built from order %0d, whose entry was read with bad parity", clordid));
     end
     pass_cancel_cycles.push_back(cycle);
     if (!in_scope(clordid, pass_scope, pass_id)) begin
@@ -701,6 +789,8 @@ module tb_ptg_cancel_gen;
     end
     if (!visit_killed.exists(clordid) || !visit_killed[clordid]) begin
       fail($sformatf("handed order %0d had no kill set at its visit", clordid));
+    end else if (!visit_counted[clordid]) begin
+      fail($sformatf("handed order %0d had no released kill at its visit", clordid));
     end
     if (pass_handed.exists(clordid)) begin
       fail($sformatf("order %0d handed twice in one pass", clordid));
@@ -709,18 +799,29 @@ module tb_ptg_cancel_gen;
     end
   endtask
 
+  // A kill shown all pass counts at a visit only after the release of the request that set it.
+  // An order the pass did not visit is held to the kills released before the pass start.
+  function automatic bit killed_all_pass(int clordid);
+    int visit;
+    int session;
+    int account;
+    visit = pass_visit.exists(clordid) ? pass_visit[clordid] : pass_start_cycle;
+    session = order_session[clordid];
+    account = order_account[clordid];
+    return (always_global && released_before(always_source_global, visit))
+        || (always_session[session] && released_before(always_source_session[session], visit))
+        || (always_account[account] && released_before(always_source_account[account], visit));
+  endfunction
+
   task automatic end_pass();
     int missing;
     missing = 0;
     foreach (pass_required[index]) begin
       int clordid;
       clordid = pass_required[index];
-      if (order_end[clordid] == Never && !bad_entry.exists(
-              order_slot[clordid]
-          ) && !bad_words.exists(
-              order_slot[clordid] / MarkBits
-          ) && (always_global || always_session[order_session[clordid]] ||
-                always_account[order_account[clordid]])) begin
+      if (order_end[clordid] == Never && !pass_bad_read.exists(clordid)
+          && !bad_words.exists(order_slot[clordid] / MarkBits)
+          && killed_all_pass(clordid)) begin
         required_total++;
         if (!pass_handed.exists(clordid)) begin
           missing++;

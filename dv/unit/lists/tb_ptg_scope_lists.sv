@@ -733,8 +733,11 @@ module tb_ptg_scope_lists;
   // parity faults, written straight into the stored words
   // The scope lists are read only for the host, so the table access cannot inject parity here.
   // The bench inverts the parity bit of a word in the behavioural RAM or the session head flops
-  // through their hierarchical paths, which exist in the build without fakeram7 macros.
+  // through their hierarchical paths, which exist in the build without fakeram7 macros. Every
+  // flip waits for the falling edge, because a flip at the rising edge races the checkers that
+  // sample the stored words there.
   task automatic invert_link_parity(word_e word, int slot);
+    @(negedge clk);
     case (word)
       WordSessionNext: begin
         dut.u_session_next.u_ram.g_flop.mem[slot][LINK_WIDTH] ^= 1'b1;
@@ -757,12 +760,14 @@ module tb_ptg_scope_lists;
   endtask
 
   task automatic invert_account_head_parity(int account);
+    @(negedge clk);
     dut.u_account_head.u_ram.g_flop.mem[account][LINK_WIDTH] ^= 1'b1;
     bad_account_head[account] = 1'b1;
     injected++;
   endtask
 
   task automatic invert_session_head_parity(int session);
+    @(negedge clk);
     dut.session_head_word[session][LINK_WIDTH] ^= 1'b1;
     bad_session_head[session] = 1'b1;
     injected++;
