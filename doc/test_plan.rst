@@ -290,7 +290,11 @@ Rules with tests from the verification of mass cancel and of the state core
 ---------------------------------------------------------------------------
 
 The verification of mass cancel and of the state core adds the tests below, some of them new and
-some extending tests of the list. All of them were counted in the measured run above.
+some extending tests of the list. All of them were counted in the measured run above, except
+``cancel_gen_kill_release``, ``cancel_gen_spoil_race``, ``lists_head_inject_race``,
+``store_walk_2``, ``gate_cancel_random_8``, ``gate_cancel_random_18``, ``gate_cancel_random_23``,
+``gate_cancel_random_25``, ``gate_throttle_random_5`` and ``gate_throttle_random_6``, which joined
+the list after it.
 
 .. list-table:: Rules and tests of the mass-cancel and state-core verification
    :header-rows: 1
@@ -329,9 +333,21 @@ some extending tests of the list. All of them were counted in the measured run a
    * - A cancel is built from the cancel image and cancel template of the session's LAYOUT, for layouts 2 and 3, absent fields left as the image has them and PRICE in ticks whatever the scale
      - Kill and mass cancel, Entry layouts
      - ``gate_cancel_upper_layouts``
-   * - Every pass cancels exactly the live orders of its scope whose kill is set, in list order, with audit records, under random books, load, egress and audit backpressure, a session and an account pass in turn, and a clearing write with MASS_CANCEL that cancels nothing
+   * - Every pass cancels exactly the live orders of its scope whose kill is set, in list order, with audit records, under random books, load, egress and audit backpressure, a session and an account pass in turn, and a clearing write with MASS_CANCEL that cancels nothing. No pass cancels an order twice, and an order that both passes of a round cover is cancelled once by each pass at most
      - Kill and mass cancel
-     - ``gate_cancel_random_1``, ``gate_cancel_random_2``
+     - ``gate_cancel_random_1``, ``gate_cancel_random_2``, ``gate_cancel_random_8``, ``gate_cancel_random_18``, ``gate_cancel_random_23``, ``gate_cancel_random_25``
+   * - In the walker unit, a pass cancels every order of its scope that is live for the whole pass and whose kill the registers show for the whole pass, if its visit comes after the release of the request that set the kill, and cancels no order whose kill was not released before its visit, with drain stalls that hold releases back past the visits
+     - Kill and mass cancel
+     - ``cancel_gen_1``, ``cancel_gen_2``, ``cancel_gen_3``, ``cancel_gen_wide``, ``cancel_gen_kill_release``
+   * - In the walker unit, order-store entries spoiled at random times are judged by the parity of the read. No cancel is built from an entry read with bad parity, and an entry read good before it was spoiled is still cancelled
+     - Kill and mass cancel; Checks, Parity
+     - ``cancel_gen_1``, ``cancel_gen_2``, ``cancel_gen_3``, ``cancel_gen_wide``, ``cancel_gen_spoil_race``
+   * - The walker's order-store read answers four cycles later with the last write to the slot and the parity of the stored word. Every run has at least 10 answers with bad parity, and a run whose random flips gave fewer ends with reads of one flipped slot
+     - Kill and mass cancel; Checks, Parity
+     - ``store_walk_1``, ``store_walk_2``
+   * - The session-head prefetch of the scope lists holds the head as left by the list change of the cycle before, with its parity, while session heads are spoiled between clock edges
+     - Kill and mass cancel; Checks, Parity
+     - ``lists_1``, ``lists_2``, ``lists_default``, ``lists_head_inject_race``
    * - A report held mid-message across a COMMIT keeps SHADOW_HOLD and the TABLE_BUSY of a banked write until its ready cycle r_sched + T_R, with no time limit, and TABLE_BUSY clears within 64 cycles of the end of the hold; before the banked write, state-table reads and writes, reads of both banks and a reference-price write complete in their usual time during the hold; while the write waits, table commands answer SLVERR and register writes, COUNTER_CLEAR, kill writes and orders on the new bank go on; the report is applied with the entries of its first beat's bank
      - Control, Shadow hold; Table access; review case T8
      - ``gate_report_hold_commit``, ``gate_shadow_hold_report`` (short gap)
@@ -380,9 +396,9 @@ some extending tests of the list. All of them were counted in the measured run a
    * - After every random run the account exposure, positions, order store, book index and scope lists read back equal to the model, at reduced sizes entry by entry in full and at default sizes for every entry the run wrote plus 256 random others per table
      - State and commit order; Open-order book; Exposure and position
      - ``gate_state_random_1``, ``gate_state_random_2``, ``gate_state_random_3``, ``gate_state_random_4``, ``gate_state_random_default``, ``gate_state_random_default_2``
-   * - Throttle and ratio-window state under random traffic, every verdict and counter equal to the model and tables 10 and 11 read back after the run, at reduced and default sizes
+   * - Throttle and ratio-window state under random traffic, every verdict and counter equal to the model and tables 10 and 11 read back after the run, at reduced and default sizes. Every run fails a session bucket and an account bucket, and a run whose traffic failed no account bucket ends with orders on one account inside its interval until one gets ``ACCOUNT_THROTTLE``
      - Throttles
-     - ``gate_throttle_random_1``, ``gate_throttle_random_2``, ``gate_throttle_random_3``, ``gate_throttle_random_4``, ``gate_throttle_wrap``, ``gate_throttle_random_default``, ``gate_throttle_random_default_2``
+     - ``gate_throttle_random_1``, ``gate_throttle_random_2``, ``gate_throttle_random_3``, ``gate_throttle_random_4``, ``gate_throttle_random_5``, ``gate_throttle_random_6``, ``gate_throttle_wrap``, ``gate_throttle_random_default``, ``gate_throttle_random_default_2``
    * - Book unit at the default sizes: every book result, host read and parity event against the unit model, with a directed host read of a bad index way and of a bad order-store entry
      - Open-order book; Checks, Parity; Table access
      - ``book_full_size``

@@ -1793,14 +1793,36 @@ package ptg_cancel_test_pkg;
       return c;
     endfunction
 
-    function void check_once(int first_seen, string label);
+    function void check_once(int first_seen, string label, int end_seen = -1);
       bit taken[string];
-      for (int i = first_seen; i < monitor.seen.size(); i++) begin
+      if (end_seen < 0 || end_seen > monitor.seen.size()) end_seen = monitor.seen.size();
+      for (int i = first_seen; i < end_seen; i++) begin
         string key = $sformatf("%0d/%016h", monitor.seen[i].session, key_of(monitor.seen[i]));
         if (taken.exists(key))
           ptg_log::error($sformatf("%s: order %s cancelled twice in one pass (cancel %0d)", label, key,
                                    i - first_seen));
         taken[key] = 1'b1;
+      end
+    endfunction
+
+    // A round with a session kill and an account kill runs two passes, and each of them can cancel
+    // an order of both scopes. Such an order is cancelled at most once by each pass.
+    function void check_once_per_pass(int first_seen, int second_seen, int session, int account,
+                                      string label);
+      bit first_pass[string];
+      check_once(first_seen, {label, ", session pass"}, second_seen);
+      check_once(second_seen, {label, ", account pass"});
+      for (int i = first_seen; i < second_seen && i < monitor.seen.size(); i++)
+        first_pass[$sformatf("%0d/%016h", monitor.seen[i].session, key_of(monitor.seen[i]))] = 1'b1;
+      for (int i = second_seen; i < monitor.seen.size(); i++) begin
+        bit [63:0] clordid = key_of(monitor.seen[i]);
+        int order_session = monitor.seen[i].session;
+        int slot;
+        if (!first_pass.exists($sformatf("%0d/%016h", order_session, clordid))) continue;
+        slot = model.book.find_slot(order_session, clordid);
+        if (order_session != session || slot < 0 || model.book.store[slot].account != account)
+          ptg_log::error($sformatf("%s: order %0d/%016h cancelled by both passes, but not of both scopes",
+                                   label, order_session, clordid));
       end
     endfunction
 
@@ -2754,6 +2776,7 @@ package ptg_cancel_test_pkg;
         bit ready = 1'b1;
         ptg_cancel planned[$];
         int first_seen;
+        int first_count;
         longint accept;
         longint second_accept = -1;
         longint done;
@@ -2818,10 +2841,12 @@ package ptg_cancel_test_pkg;
         if (second_scope >= 0) mass_kill(second_scope, second_id, 1'b1, second_accept);
         wait_book(second_scope >= 0 ? second_accept : accept);
         cancel_model.plan_pass(scope, id, vif.cycle, 1'b0, planned);
+        first_count = planned.size();
         if (second_scope >= 0) cancel_model.plan_pass(second_scope, second_id, vif.cycle, 1'b0, planned);
         wait_passes(accept, PassLimitBase + CancelSpacing * 8 * planned.size(), done);
         compare_pass(planned, first_seen, accept, label);
-        check_once(first_seen, label);
+        if (second_scope >= 0) check_once_per_pass(first_seen, first_seen + first_count, id, second_id, label);
+        else check_once(first_seen, label);
         check_pass_start(accept, first_seen, label);
         if (ready && !with_load && scope != KILL_GLOBAL && second_scope < 0)
           print_spacing(check_spacing(first_seen, planned.size(), 0, label), label);

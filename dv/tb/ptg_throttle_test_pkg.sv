@@ -333,9 +333,32 @@ package ptg_throttle_test_pkg;
       if (!reached) ptg_log::error($sformatf("the run never reached %s", what));
     endfunction
 
+    // Random traffic can miss a failing account bucket. The run then ends with orders on one
+    // account whose interval outlasts the run, sent from a session without a throttle, until one
+    // of them fails the account bucket.
+    task account_throttle_phase();
+      int session = pick_session();
+      int account = pick_account();
+      int instrument = pick_instrument();
+      $display("no account bucket failed in the random traffic, orders follow on account %0d", account);
+      throttle_session(session, 0, 0);
+      throttle_account(account, 1'b0, 0, 32'd1_000_000, 0, 0, 0);
+      settle_both_banks(2);
+      for (int k = 0; k < 8 && (model.throttle.bucket_fails[BucketAccount] == 0
+                                || model.verdict_count[REASON_ACCOUNT_THROTTLE] == 0); k++) begin
+        send(order_on(session, account, instrument));
+        settle();
+      end
+      check_throttle(TableAccountThrottle, account);
+      check_counters();
+    endtask
+
     task test_throttle_random(input int messages);
       random_plan_t p = '{messages, 10, 6, 1'b0, 2};
       throttle_traffic(p);
+      if (model.throttle.bucket_fails[BucketAccount] == 0
+          || model.verdict_count[REASON_ACCOUNT_THROTTLE] == 0)
+        account_throttle_phase();
       require(model.throttle.bucket_fails[BucketSession] > 0, "a session bucket that does not conform");
       require(model.throttle.bucket_fails[BucketAccount] > 0, "an account bucket that does not conform");
       require(model.verdict_count[REASON_SESSION_THROTTLE] > 0, "a SESSION_THROTTLE reject");

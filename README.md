@@ -178,4 +178,3 @@ run and one `make netlist-test` run of the release RTL, and the layouts listed b
 - The equivalence proofs of mutants m021, m025 and m042 run at small sizes with the inputs kept to the enclosing unit's rules (`make mutants-equiv`, Mutants, Equivalence proofs).
 - The free-list and egress proofs are bounded (depths 40, 40 and 18), and no proof covers liveness, a second reset, parity errors or the egress drain strobes (`make formal`, Formal Proofs, Limits).
 - One branch of the cancel builder, its lead held at its floor, is reached by no test, because it needs 2^30 cycles without a take (`make coverage-report`, Test Plan, Coverage holes).
-- Two seeds beyond those of the must-pass list fail for faults of their benches, not of the block, and are kept as known-issue tests of `make test`. The top-level random cancel test allows one cancel per order over both passes of a round with a session kill and an account kill, while the specification lets each of the two passes cancel an order of both scopes (`gate_cancel_random_8`). The random throttle test does not always reach an account bucket that does not conform (`gate_throttle_random_5`).
