@@ -178,3 +178,4 @@ run and one `make netlist-test` run of the release RTL, and the layouts listed b
 - The equivalence proofs of mutants m021, m025 and m042 run at small sizes with the inputs kept to the enclosing unit's rules (`make mutants-equiv`, Mutants, Equivalence proofs).
 - The free-list and egress proofs are bounded (depths 40, 40 and 18), and no proof covers liveness, a second reset, parity errors or the egress drain strobes (`make formal`, Formal Proofs, Limits).
 - One branch of the cancel builder, its lead held at its floor, is reached by no test, because it needs 2^30 cycles without a take (`make coverage-report`, Test Plan, Coverage holes).
+- The walker unit bench models the request queue to decide when a kill counts at a visit, but no seed of its list rows fills the 32 places of the queue, so its model of the overflow set is never exercised (measured on every `cancel_gen` row except `cancel_gen_wide`).
