@@ -610,3 +610,30 @@ A read of the specification against the RTL found the fault below.
      - low
      - The event is logged after the clear, and the specification says so.
      - ``control_1``, ``control_2`` (event strobes swept around the clear, the log read back).
+
+A review of the book RTL found the fault below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 33 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - B1
+     - After a run of free-list entries dropped for bad parity, the prefetch stage of the free list
+       can be empty while slots are still stored or being read. A new order in that state took
+       the slot freed in its own C0, which went to the RAM instead of the stage, and its pop two
+       cycles later removed a different slot, so the freed slot stayed free while the order held
+       it and could be given to a second order.
+     - high
+     - The free list flags that nothing is stored or being read, from its counters, and the book
+       takes a slot freed in the C0 of a new order only with that flag set. Otherwise the order
+       fails with ``BOOK_FULL``, and the specification says so. Without faults the flag is always
+       set when the stage is empty.
+     - ``free_list_drain`` (the book's commit timing modelled around the free list, runs of eight
+       and nine bad entries at the full order rate, the second reaching the case, no slot held
+       and free at once), ``make formal`` (the free-list proof asserts the flag whenever the stage
+       is empty).

@@ -520,8 +520,9 @@ The scope lists are not read by messages or reports. A parity error found while 
 read by the mass-cancel walker is a parity event of its own, logged as table 13, and it marks the
 lists untrusted until reset, so that every later mass-cancel pass uses the scan of the order store.
 The free list carries parity as well. A bad free-list entry is dropped, so its slot is lost until
-reset, and is a parity event logged as table 14 with index 0. The walker checks the parity of every
-order-store entry and every word of its record of cancelled slots that it reads. A bad order-store
+reset, and is a parity event logged as table 14 with index 0. While the free list refills after
+dropped entries, a new order can fail with ``BOOK_FULL`` although free slots remain. The walker
+checks the parity of every order-store entry and every word of its record of cancelled slots that it reads. A bad order-store
 entry is a parity event logged as table 9 with the slot as index, and a bad word of the record is
 one logged as table 15 with the word number (slot div 64) as index (see Kill and mass cancel for
 what the pass does with them). List, free-list and walker events can only come from a faulty RAM,

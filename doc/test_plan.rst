@@ -383,6 +383,9 @@ the list after it.
    * - A bad free-list entry is dropped, is one parity event logged as table 14 index 0, and its slot is lost until reset, so the book fills one order short of NUM_ORDERS until a reset
      - Checks, Parity; Open-order book
      - ``gate_free_list_parity``
+   * - After a run of dropped free-list entries empties the prefetch stage with slots still stored or being read, a new order whose C0 meets a freed slot fails with BOOK_FULL, the freed slot joins the list, and no slot is ever held by an order and free at once; with the list empty and no fault a new order takes the slot freed in its own C0
+     - Checks, Parity; Open-order book; review case B1
+     - ``free_list_drain``
    * - A ``KILL_CONTROL`` write with scope 3 changes no kill bit, ``KILL_STATUS`` or ``IRQ_STATUS.KILL``, with no kill set, with every scope killed and with only an account killed
      - Kill and mass cancel
      - ``gate_kill_scope_three``

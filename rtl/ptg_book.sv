@@ -154,6 +154,7 @@ module ptg_book
   logic  free_done;
   logic  free_valid;
   slot_t free_slot;
+  logic  free_ring_empty;
   logic  free_parity_event;
 
   ptg_free_list #(
@@ -168,6 +169,7 @@ module ptg_book
       .pop         (apply && candidate.pop),
       .head_valid  (free_valid),
       .head_slot   (free_slot),
+      .ring_empty  (free_ring_empty),
       .parity_event(free_parity_event)
   );
 
@@ -347,6 +349,7 @@ module ptg_book
       .product_pending(product_pending),
       .free_valid     (free_valid),
       .free_slot      (free_slot),
+      .free_ring_empty(free_ring_empty),
       .book_out       (book_out),
       .list           (list),
       .result         (result),

@@ -16,6 +16,7 @@ module ptg_book_commit
     input  logic              [NOTIONAL_WIDTH-1:0] product_pending,
     input  logic                                   free_valid,
     input  slot_t                                  free_slot,
+    input  logic                                   free_ring_empty,
            ptg_book_if.book                        book_out,
            ptg_list_if.book                        list,
            ptg_result_if.unit                      result,
@@ -103,7 +104,10 @@ module ptg_book_commit
   logic  head_valid;
   slot_t head_slot;
 
-  assign head_valid = free_valid || (apply && candidate.push);
+  // A slot freed in this cycle stands in for the head only when the free list passes it straight
+  // to its prefetch stage. After dropped parity words the stage can run dry with slots still in
+  // the RAM, and the pop two cycles on would then take one of those instead.
+  assign head_valid = free_valid || (apply && candidate.push && free_ring_empty);
   assign head_slot  = free_valid ? free_slot : candidate.slot;
 
   // Contexts as of this cycle. The report arithmetic runs on the registered entry here and on

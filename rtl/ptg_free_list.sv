@@ -12,6 +12,7 @@ module ptg_free_list
     input  logic  pop,
     output logic  head_valid,
     output slot_t head_slot,
+    output logic  ring_empty,
     output logic  parity_event
 );
 
@@ -67,7 +68,8 @@ module ptg_free_list
 
   // A freed slot bypasses the SRAM only when nothing older is stored or on its way.
   assign arrival = read_stage[RamLatency-1];
-  assign direct = push && stored == '0 && in_flight == '0 && staged != PrefetchFull;
+  assign ring_empty = stored == '0 && in_flight == '0;
+  assign direct = push && ring_empty && staged != PrefetchFull;
   assign write_now = push && !direct;
   assign read_now = !sweep_active && !write_now && stored != '0
       && staged + in_flight < PrefetchFull;

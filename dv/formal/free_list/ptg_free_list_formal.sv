@@ -20,6 +20,7 @@ module ptg_free_list_formal
   logic  init_done;
   logic  head_valid;
   slot_t head_slot;
+  logic  ring_empty;
   logic  parity_event;
 
   ptg_free_list #(
@@ -34,6 +35,7 @@ module ptg_free_list_formal
       .pop         (pop),
       .head_valid  (head_valid),
       .head_slot   (head_slot),
+      .ring_empty  (ring_empty),
       .parity_event(parity_event)
   );
 
@@ -129,6 +131,7 @@ module ptg_free_list_formal
         assert (!live[head_index]);
       end
       assert (!(init_done && !head_valid) || live_count == AllSlots);
+      assert (!(init_done && !head_valid) || ring_empty);
     end
   end
 
