@@ -522,11 +522,11 @@ lists untrusted until reset, so that every later mass-cancel pass uses the scan 
 The free list carries parity as well. A bad free-list entry is dropped, so its slot is lost until
 reset, and is a parity event logged as table 14 with index 0. While the free list refills after
 dropped entries, a new order can fail with ``BOOK_FULL`` although free slots remain. The walker
-checks the parity of every order-store entry and every word of its record of cancelled slots that it reads. A bad order-store
-entry is a parity event logged as table 9 with the slot as index, and a bad word of the record is
-one logged as table 15 with the word number (slot div 64) as index (see Kill and mass cancel for
-what the pass does with them). List, free-list and walker events can only come from a faulty RAM,
-and their cycle is not specified.
+checks the parity of every order-store entry and every word of its record of cancelled slots that it
+reads. A bad order-store entry is a parity event logged as table 9 with the slot as index, and a bad
+word of the record is one logged as table 15 with the word number (slot div 64) as index (see Kill
+and mass cancel for what the pass does with them). List, free-list and walker events can only come
+from a faulty RAM, and their cycle is not specified.
 
 When several events arise in one cycle, all are counted and the one logged is chosen in this
 order: an order-side message, a report, the scope lists or the walker, the free list, the build of
