@@ -275,11 +275,10 @@ CI time
 -------
 
 ``.ci/run`` on a clean clone with an empty HOME, pinned to two cores (``taskset -c 0,1 bash
-.ci/run``), took 86.8 minutes (5,208 s wall) and passed: 9 of 9 proofs, 55 of 55 must-kill mutants
-killed, 3 of 3 equivalence proofs, 154 tests passed and 0 failed (the known-issue test
+.ci/run``), took 40.3 minutes (2,418 s wall) and passed: 9 of 9 proofs, 55 of 55 must-kill mutants
+killed, 3 of 3 equivalence proofs, 166 tests passed and 0 failed (the known-issue test
 ``cancel_gen_scan_scope`` failing as listed), and the coverage report passed. The other six cores
-of the machine ran a full-size synthesis, layouts and Icarus at the same time, and memory ran out
-three times for the other jobs during the run. CPU seconds are user time.
+of the machine ran reduced-size test builds and runs at the same time. CPU seconds are user time.
 
 .. list-table:: Phases of the two-core run
    :header-rows: 1
@@ -288,20 +287,20 @@ three times for the other jobs during the run. CPU seconds are user time.
      - Wall (s)
      - CPU (s)
    * - static (lint, elab, formal)
-     - 452
-     - 361
+     - 183
+     - 177
    * - mutants
-     - 3,007
-     - 2,016
+     - 1,202
+     - 996
    * - test
-     - 5,204
-     - 5,732
+     - 2,415
+     - 3,149
    * - coverage
-     - 4
-     - 4
+     - 2
+     - 2
    * - all, side by side on two cores
-     - 5,208
-     - 8,114
+     - 2,417
+     - 4,324
 
 .. list-table:: Longest builds and runs of the two-core run
    :header-rows: 1
@@ -310,40 +309,38 @@ three times for the other jobs during the run. CPU seconds are user time.
      - CPU (s)
      - Longest runs
      - CPU (s)
-   * - ``gate_default``
-     - 1,056
-     - ``gate_live_count_wrap``
-     - 146
    * - ``gate_reduced``
-     - 939
+     - 416
+     - ``gate_live_count_wrap``
+     - 79
+   * - ``gate_default``
+     - 415
      - ``gate_book_full``
-     - 138
+     - 78
    * - ``gate_minimal``
-     - 774
+     - 372
      - ``gate_cancel_rate``
-     - 97
+     - 57
    * - ``control_off``
-     - 283
-     - ``gate_ratio_saturation``
-     - 91
-   * - ``book_default``
-     - 103
+     - 130
      - ``gate_cancel_requests``
-     - 89
+     - 56
+   * - ``book_default``
+     - 52
+     - ``gate_ratio_saturation``
+     - 54
 
 The builds of ``control`` and of most unit testbenches are shared with the mutation baseline
 through ccache, so they cost little in the test phase.
 
-CI aims at ten minutes, and a run may take at most 120 minutes. The best figure so far is 69.4
-minutes and 8,273 CPU seconds, measured the same way on a quieter machine with 12 tests fewer,
-and it is the best after two attempts. The code before ccache and the book testbench rework took
-2 hours 43 minutes on two cores and failed, with ``book_full_size`` past its time-out. The three
-top-level builds take about 2,800 CPU seconds, gcc on about 47 MB of C++ each, and the top-level
-runs most of the rest. C++ optimization below -O1 makes the runs several times slower, so it does
-not pay. A change of a testbench or model file recompiles almost all of a top-level build, so
-ccache helps only the unchanged builds. The unit testbenches of the units that are not among the
-hardest have not been folded into top-level tests, because their mutant rows would then need
-top-level builds and runs.
+CI aims at ten minutes, and a run may take at most 120 minutes. The run above is the best figure so
+far. The code before ccache and the book testbench rework took 2 hours 43 minutes on two cores and
+failed, with ``book_full_size`` past its time-out. The three top-level builds took about 1,200 CPU
+seconds in the run above, gcc on about 47 MB of C++ each, and the top-level runs most of the rest.
+C++ optimization below -O1 makes the runs several times slower, so it does not pay. A change of a
+testbench or model file recompiles almost all of a top-level build, so ccache helps only the
+unchanged builds. The unit testbenches of the units that are not among the hardest have not been
+folded into top-level tests, because their mutant rows would then need top-level builds and runs.
 
 Area per unit
 -------------
@@ -733,6 +730,34 @@ Results
      - 0
      - 2,840 s
      - failed, hold at BC
+   * - ``exposure``, second run
+     - default
+     - 225 ps
+     - 21,349
+     - 12
+     - not kept
+     - +209.8 ps
+     - +68.5 ps
+     - +957.3 ps
+     - +29.9 ps
+     - 0
+     - 0
+     - 3,584 s
+     - passed
+   * - ``scope_lists``
+     - 256 accounts, 1,024 orders
+     - 120 ps
+     - 35,454
+     - 17
+     - 30.6%
+     - +848.5 ps
+     - +56.4 ps
+     - +1,084.4 ps
+     - +15.2 ps
+     - 0
+     - 0
+     - 2,021 s
+     - passed
    * - ``egress``
      - default
      - 120 ps
@@ -812,10 +837,14 @@ Ortona-PTR, Known issues, with the second run as its best figure.
 
 The exposure's first run routed with no violation and met setup at both corners and hold at WC, but
 missed hold at BC by 6.0 ps on a path from a flop into a macro. Its second run, with its own 225 ps
-figure and a 20 ps hold repair margin (``syn/config.mk``), has not been run yet.
+figure and a 20 ps hold repair margin (``syn/config.mk``), passed at both corners. The report files
+of that run were not kept, so its utilization, hold-buffer count and peak memory are not given, and
+its slacks, violation counts and wall time are those printed by ``make pnr`` at the end of the run.
 
 The scope lists come under 40,000 cells at their reduced sizes (35,454 cells and 17 macros, see
-Sizes of the large units), but they have not been laid out, for want of time in the runs so far.
+Sizes of the large units) and passed at both corners. Hold repair inserted 989 buffers (975 at the
+clock tree step and 14 in global routing), and the router peaked at 17.6 GB. An earlier run of the
+same RTL also passed, in 2,220 s, but its reports were not kept, so the row gives the later run.
 
 Earlier attempts with the earlier port model are not counted as attempts of this model. The
 checks unit reached +412.2 ps after global routing and the kill unit +272.6 ps, and both had

@@ -251,7 +251,7 @@ Results
      - 84 of 84 hit
 
 The figures and the tests that reach each cover point are those of the two-core ``.ci/run`` given
-in Sign-off, CI time, which merged 154 tests. ``cancel_gen_scan_scope`` is a known issue, so it
+in Sign-off, CI time, which merged 166 tests. ``cancel_gen_scan_scope`` is a known issue, so it
 was not counted.
 
 

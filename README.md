@@ -135,13 +135,13 @@ inside the repository, so `FLOW_DIR` or `BUILD_DIR` must name a folder elsewhere
 | Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement (Sign-off, Timing after synthesis) | 0 or more at 2,560 ps | +448.1 ps, 0 of 200,690 endpoints failing | `make synth`, `make sta` |
 | Top-level test on the reduced-size netlist, against the reference model (Sign-off, Netlist checks) | passes | `gate_random_1` passed: 2,650 messages, every verdict, notice, audit record and egress beat equal to the model | `make netlist-sim` |
 | Control outputs of the reduced-size netlist after a reset of one edge from X (Sign-off, Netlist checks) | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it | `make netlist-reset` |
-| Layout of each unit under 40,000 cells alone, port budgets against a virtual clock with the clock tree's insertion delay (Sign-off, Layout per unit) | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | passed: checks, egress, kill (256 accounts), audit and walker (`cancel_gen`). Missed: lookup after two runs, exposure after one run (hold -6.0 ps at the fast corner). Not run: scope lists. Passed with the earlier port timing: verdict, framer, hold line, sequencer and notice | `make pnr UNIT=<unit>` |
-| Line coverage of the RTL units, whole block | 90% | 100.0%, 911 of 911 points (11 lines and the branches of 1 line left out with reasons), merged over the 154 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
+| Layout of each unit under 40,000 cells alone, port budgets against a virtual clock with the clock tree's insertion delay (Sign-off, Layout per unit) | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | passed: checks, egress, kill (256 accounts), audit, walker (`cancel_gen`), exposure (second run) and scope lists (256 accounts, 1,024 orders). Missed: lookup after two runs. Passed with the earlier port timing: verdict, framer, hold line, sequencer and notice | `make pnr UNIT=<unit>` |
+| Line coverage of the RTL units, whole block | 90% | 100.0%, 911 of 911 points (11 lines and the branches of 1 line left out with reasons), merged over the 166 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
 | Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,335 of 1,336 points, same run | `make ci` (coverage phase) |
 | Cover points of the test plan hit | all | 84 of 84, same run | `make ci` (coverage phase) |
 | Formal proofs, the FIFO and free list at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in Formal Proofs, Proofs) | every proof passes | 9 of 9 pass, the longest (sequencer, pdr) in 79 s on two cores | `make formal` (static phase of `make ci`) |
 | Planted RTL faults caught (58 rows, 31 in control logic: 55 must-kill, 3 proved equivalent, none waived) | all must-kill rows | 55 of 55 must-kill rows killed and 3 of 3 equivalent rows (m021, m025, m042) proved, in the two-core run of Sign-off, CI time | `make mutants` (mutation phase of `make ci`, which also runs `make mutants-equiv`) |
-| Wall time of `.ci/run` on a clean clone pinned to two cores, on a loaded machine (Sign-off, CI time) | ten minutes aimed at, 120 minutes at most | 86.8 minutes (5,208 s wall, 8,114 CPU s), passed with 154 tests passed and 0 failed, the known-issue test failing as listed | `.ci/run` (`make ci`) |
+| Wall time of `.ci/run` on a clean clone pinned to two cores, reduced-size test runs on the other six cores (Sign-off, CI time) | ten minutes aimed at, 120 minutes at most | 40.3 minutes (2,418 s wall, 4,324 CPU s), passed with 166 tests passed and 0 failed, the known-issue test failing as listed | `.ci/run` (`make ci`) |
 
 How the tests compare the RTL with the reference model, and which state they read back, is given
 in Sign-off, Checks against the reference model.
@@ -149,7 +149,7 @@ in Sign-off, Checks against the reference model.
 ## Known issues
 
 Release 1.0 is not declared yet. Its sign-off still lacks a full-size `make synth` and `make sta`
-run and one `make netlist-test` run of the release RTL, and the layouts listed below.
+run and one `make netlist-test` run of the release RTL.
 
 - After a list parity error a session or account pass over a full book scans every order-store slot, at 25 to 230 cycles per cancel instead of 8, because only the lists record the slots of a scope (`cancel_gen_scan_scope`, a known-issue test of `make test`, Design Review case W4).
 - Between messages the notice and audit room terms of `s_order_tready` use FIFO counts a cycle older than Interface Specification, Order ingress, Flow control states, so the port can open a cycle late or, while cancels flow, admit a message with three spare audit records instead of four, without losing a record (found by reading the RTL, no test compares `tready` with the rule).
@@ -159,15 +159,13 @@ run and one `make netlist-test` run of the release RTL, and the layouts listed b
 - A report that stops in mid-message keeps the shadow hold, and with it a held banked write, until its `tlast` or reset, as the specification states, and other table commands answer `SLVERR` meanwhile (`gate_report_hold_commit`, Sign-off, Held writes and the shadow hold).
 - During a pass the ingress slows to about one 48-byte message in 13 cycles at full load, and a cancel image of 57 bytes or more holds released messages until the pass ends, as the specification states (`gate_cancel_rate`, `gate_cancel_long_image`).
 - The lookup missed its layout in both runs on the corrected port timing, because detailed placement found no place for a few of its hold or slew buffers. Its best run met setup and repaired hold to +0.01 ps at the clock tree step (`make pnr UNIT=lookup`, Sign-off, Layout per unit).
-- The exposure's first layout missed hold at the fast corner by 6.0 ps on a path into a macro, and its second run, with its own port latency and a hold repair margin, has not been made (`make pnr UNIT=exposure`, Sign-off, Layout per unit).
-- The scope lists have not been laid out, for want of time in the runs so far (`make pnr UNIT=scope_lists`, Sign-off, Layout per unit).
 - Six units are not laid out, five because they stay past 40,000 cells at their smallest build and a smaller layout needs a split of their RTL, and the book because its synthesis at reduced sizes was stopped before its size was known. Their timing figure is the whole block's after synthesis (`make synth-unit`, `make synth-units`, Sign-off, Units not laid out).
 - The verdict, framer, hold line, sequencer and notice layouts were measured with the earlier port timing, which gave every input its budget from the clock port rather than from a clock tree (`make pnr`, Sign-off, Port timing).
 - Timing of the whole block is measured after synthesis only, without placement, wire delay or a clock tree, because the block is laid out unit by unit (`make synth`, `make sta`, Sign-off, Timing after synthesis).
 - The template and session read selects that the extractors drive into the table access are single wires with about 3,300 loads, which pass with 1.5 ns of slack after synthesis but have not been placed (`make synth`, `make sta`).
 - `make netlist-sim` and `make netlist-reset` passed one after the other on one netlist of the current RTL, not yet as one `make netlist-test`, because Icarus needs about 8.5 GB beside other runs (Sign-off, Netlist checks).
 - In the reset check from X all 85 macros see unknown `ce_in`, `we_in` and `addr_in` at the reset edge itself, so a real macro may write one unknown row, which the init sweep overwrites, and resets longer than one edge have not been run (`make netlist-reset`, Sign-off, Unknown macro controls at the reset edge).
-- `.ci/run` pinned to two cores takes 69.4 minutes at best and 86.8 minutes on a loaded machine, far past the ten minutes aimed at, because three top-level builds and the top-level runs take most of 8,100 CPU seconds (`.ci/run`, Sign-off, CI time).
+- `.ci/run` pinned to two cores takes 40.3 minutes, far past the ten minutes aimed at, because three top-level builds and the top-level runs take most of its 4,300 CPU seconds (`.ci/run`, Sign-off, CI time).
 - A make still alive 10 s after its build or mutant run hit its wall-clock limit is killed, and the jobserver tokens it held are lost for the rest of `make ci` (Sign-off, Time limits).
 - State read-back at default sizes covers samples only, because a full host read of the book takes far longer than CI allows (`gate_state_random_default`, `book_full_size`, Sign-off, State read-back at default sizes).
 - The mass-cancel tests check the exact set of cancelled orders only with in-scope orders quiet during a pass, because the visit cycle is not visible at the ports (`gate_cancel_*`, Sign-off, Mass-cancel checks).
