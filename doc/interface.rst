@@ -109,8 +109,8 @@ Ports
      - 64
      - Free-running time in nanoseconds.
    * - ``s_axil_*``
-     - 
-     - 
+     - in, out
+     - 1 to 32
      - AXI4-Lite slave, 12-bit address, 32-bit data: ``awvalid``, ``awready``, ``awaddr``,
        ``awprot``, ``wvalid``, ``wready``, ``wdata``, ``wstrb``, ``bvalid``, ``bready``,
        ``bresp``, ``arvalid``, ``arready``, ``araddr``, ``arprot``, ``rvalid``, ``rready``,
@@ -189,10 +189,10 @@ Flow control
   is waiting), the audit FIFO can also take four more records, and no cancel record was waiting for
   room in the previous cycle.
 
-Messages shorter than 48 bytes are therefore followed by a low ``s_order_tready`` until c6, and at
-48 bytes and above the ingress runs at the full beat rate. The FIFO rule returns the egress to the
-exact 32-cycle latency after any stall or cancel insertion, at the price of holding new messages
-back until the waiting beats have left.
+Messages of five beats or fewer (up to 40 bytes) are therefore followed by a low
+``s_order_tready`` until c6, and from six beats (41 bytes) up the ingress can run at the full beat
+rate. The FIFO rule returns the egress to the exact 32-cycle latency after any stall or cancel
+insertion, at the price of holding new messages back until the waiting beats have left.
 
 Framing faults
 ~~~~~~~~~~~~~~
@@ -482,12 +482,11 @@ Parity
 
 Every table entry carries even parity over its data bits, computed on write and checked on every
 read. An order-side message uses its session config entry. A message without a framing fault also
-uses its matched template and, for a new order or replace, the account config entry when
-``ACCOUNT`` is present and in range, the instrument config entry and the instrument's
-reference-price entry when ``INSTRUMENT`` is present and in range, and the state entries it reads,
-as follows. A matched new order,
-cancel or replace with ``CLORDID`` present reads every way of both of its book-index buckets and,
-when its key is found, that order's order-store entry. A new order or replace whose account and
+uses its matched template and, for a new order or replace, the account config entry when ``ACCOUNT``
+is present and in range, the instrument config entry and the instrument's reference-price entry when
+``INSTRUMENT`` is present and in range, and the state entries it reads, as follows. A matched new
+order, cancel or replace with ``CLORDID`` present reads every way of both of its book-index buckets
+and, when its key is found, that order's order-store entry. A new order or replace whose account and
 instrument are present and in range also reads every way of its pair's position bucket and its
 account's exposure entry. A matched new order or replace also reads its session's throttle entry
 and, when ``ACCOUNT`` is present and in range, its account's throttle entry. A parity error in any
@@ -586,8 +585,9 @@ whole and answered with one reject notice. Notices leave in message order.
      - 63:0
      - ``time_ns`` sampled at c0
 
-Audit records (five beats, ``tkeep`` all ones, ``tlast`` on beat 4) are written in verdict order,
-one per order-side message and one per generated cancel.
+An audit record (five beats, ``tkeep`` all ones, ``tlast`` on beat 4) is written for every
+order-side message and for every generated cancel. The records of order-side messages are in
+verdict order.
 
 .. list-table:: Audit record
    :header-rows: 1
@@ -640,11 +640,10 @@ order of the cancels on the egress. Their place among the records of order-side 
 on the cycle of the build and is not specified.
 
 Fields that the message did not carry read as zero in the notice and the audit record, and a
-field wider than its slot is cut to its low bits. For a
-``FRAMING`` reject every field of the notice and the audit record other than the reason, the
-session and the time is zero. For any
-other reject they describe the matched template and the fields as extracted, with bytes past the
-end of the message read as zero.
+field wider than its slot is cut to its low bits. For a ``FRAMING`` reject every field of the notice
+and the audit record other than the reason, the session and the time is zero. For any other reject
+they describe the matched template and the fields as extracted, with bytes past the end of the
+message read as zero.
 
 Reports
 -------
@@ -698,9 +697,10 @@ under Open-order book when the new order that inserted its key committed at leas
 the report, and, for a fill, when no replace ack of its order committed less than 32 cycles after
 the replace that it acknowledged. Otherwise the gate either applies the report as specified or
 counts it in ``REPORTS_UNKNOWN`` without effect. No exchange can produce these cases, because an
-order-side message leaves the egress 7 cycles after its commit and a report that answers it commits
-at least T_R cycles after its ``tlast``, which comes after that departure. A fill for an order whose
-replace has committed but is not yet acknowledged is an ordinary case and is applied as specified.
+order-side message starts to leave the egress 7 cycles after its commit at the earliest, and a
+report that answers it commits at least T_R cycles after its ``tlast``, which comes after that
+departure. A fill for an order whose replace has committed but is not yet acknowledged is an
+ordinary case and is applied as specified.
 
 Open-order book
 ~~~~~~~~~~~~~~~
@@ -719,10 +719,11 @@ commit joins the tail of the queue, so slots are reused in the order in which th
 order fails with ``BOOK_FULL`` when both of its buckets hold eight keys or the free list is empty.
 
 At default sizes an empty book takes 65,536 new orders with random keys, with no delete between
-them, without a ``BOOK_FULL`` reject, except with a probability below 3 x 10^-5 per fill. The
-figure assumes that the two bucket numbers of a key are uniform and independent, which the hash
-gives for random keys. It is the 95% bound of a simulation of the insertion rule alone over 100,000
-fills, in which the fullest bucket held seven keys in 2.6% of the fills and six in the rest.
+them, without a ``BOOK_FULL`` reject, except with a probability below 3 x 10^-5 per fill. The figure
+assumes that the two bucket numbers of a key are uniform and independent, which the hash gives for
+random keys. It is the 95% bound of a simulation of the insertion rule alone over 100,000 fills
+(``make book-full-rate``), in which the fullest bucket held seven keys in 2.6% of the fills and six
+in the rest.
 
 An order is live from its insert until it ends. It ends when a fill leaves no open quantity, or on a
 cancel confirm or an order reject. An order that ends without a pending replace is deleted, which
@@ -883,9 +884,9 @@ d(m) = max(e(m), d(m - 1)) + 1, where d(m - 1) is the drain cycle of the message
 is the cycle in which the last beat of a released message leaves the egress, or the cycle in which a
 rejected message is dropped. A rejected message without a framing fault is dropped when its last
 beat leaves the hold line, which is 32 cycles after it arrived. A message with a framing fault is
-dropped in the first cycle in which none of its beats leaves the hold line. The framer passes no beat
-after the fault to the hold line, so a message that goes on after its fault is dropped 32 cycles
-after the fault beat, before the rest of it has arrived.
+dropped in the first cycle in which none of its beats leaves the hold line. The framer passes no
+beat after the fault to the hold line, so a message that goes on after its fault is dropped 32
+cycles after the fault beat, before the rest of it has arrived.
 
 A request of cycle w finds the 32 places taken when 32 earlier requests of the queue are released
 after cycle w + 3, and it then joins the overflow set instead. The overflow set is released as a
@@ -939,9 +940,10 @@ keeps for the order-side messages in the pipeline, so a stalled audit stream hol
 never costs a verdict record, and a waiting cancel record holds new messages back (see Flow
 control), so the cancels of a pass keep their rate and released messages share the egress and the
 audit stream with them. With 48-byte orders back to back on the other sessions, cancels of 3 beats
-leave 5 beats in 8 to released messages and their audit records need 5 of every 8 audit beats, so
-the ingress slows to about one message in 13 cycles while the pass runs. A cancel image of 57 bytes
-or more takes every message boundary, and released messages then wait until the pass ends.
+leave 5 egress beats in 8 to released messages, and the five-beat audit records of the cancels
+leave 3 audit beats in 8 to the orders, so the ingress slows to about one message in 13 cycles
+while the pass runs. A cancel image of 57 bytes or more takes every message boundary, and
+released messages then wait until the pass ends.
 
 A scan after a list parity error visits the live orders of the pass's scope in slot order (every
 live order for a global pass), with the same rule for building a cancel, except for the orders
@@ -997,9 +999,10 @@ After a ``COMMIT`` written in cycle w, host writes to banked tables wait until t
 longer read (``STATUS.SHADOW_HOLD``). The hold lasts until every order-side message that sampled the
 old bank has read its tables, which takes 24 cycles, and until every report whose first beat came
 before w + 4 (and which so uses the old bank) has reached its ready cycle r_sched + T_R. By then the
-report has read its template, its session entry and, with ``RATIO_EN``, its account config entry.
-A read of ``STATUS`` in cycle r shows ``SHADOW_HOLD`` set when, for a ``COMMIT`` in some cycle w, r >= w + 1
-and either r <= w + 24 or r <= r_sched + T_R - 1 of a report whose first beat came before w + 4.
+report has read its template, its session entry and, with ``RATIO_EN``, its account config entry. A
+read of ``STATUS`` in cycle r shows ``SHADOW_HOLD`` set when, for a ``COMMIT`` in some cycle w,
+r >= w + 1 and either r <= w + 24 or r <= r_sched + T_R - 1 of a report whose first beat came
+before w + 4.
 
 The report part of the hold has no time limit. Reports may have gaps of any length, so a report
 that started before w + 4 and is still in progress keeps the hold until its ``tlast`` arrives and
