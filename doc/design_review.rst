@@ -533,7 +533,9 @@ cases, in the same form.
      - medium
      - None yet. The scan would need a record of live slots per scope that does not depend on the
        lists.
-     - ``cancel_gen_scan_scope`` (known issue).
+     - ``cancel_gen_scan_scope`` (known issue, expected to fail): the list shapes of
+       ``cancel_gen_shapes``, then a session and an account pass over a full book after a list
+       parity error, each of its cancels required by the first + 8k.
 
 Faults found in the verification flow and in the size of the kill unit are listed below in the
 same form. They change no rule of the specification.

@@ -196,7 +196,7 @@ Interfaces
      - in C1: the operation's kind, account, instrument, side, whether it is effective, the old
        and new reservation, whether it inserts or ends an order, and the filled quantity
    * - ``ptg_prefetch_if``
-     - book to exposure and position
+     - book to exposure, position and throttle
      - one strobe per report, whether its order was found, with the order's account, instrument
        and side
    * - ``ptg_list_if``
@@ -221,8 +221,9 @@ Interfaces
      - kill to checks
      - kill bits for a message whose keys are ready in this cycle (c14)
    * - ``ptg_kill_host_if``
-     - control and sequencer to kill
-     - ``KILL_CONTROL`` writes, register views, kills raised by reports
+     - control and sequencer with kill
+     - ``KILL_CONTROL`` writes and kills raised by reports into the kill unit, and from it the
+       register view and the change flag for the status registers
    * - ``ptg_kill_state_if``
      - kill to its pass side
      - the write and raise of cycle now - 3 and whether each starts a run, the register view,
@@ -244,8 +245,12 @@ Interfaces
    * - ``ptg_cancel_order_if``
      - walker to builder
      - pass start and each order to cancel
+   * - ``ptg_cancel_layout_if``
+     - builder and control
+     - the ``LAYOUT`` of one session with that layout's cancel image and cancel template,
+       answered three cycles after the request
    * - ``ptg_drain_if``
-     - egress to kill
+     - egress to kill and its pass side
      - one strobe per order-side message, in message order, once it has left the egress or was
        dropped
    * - ``ptg_report_event_if``
