@@ -211,10 +211,12 @@ module ptg_control
   logic init_pending;
   logic init_start_q;
   logic ports_ready_q;
+  logic ports_ready_next;
   logic init_done_all;
 
   assign init_done_all = lookup_ctrl.init_done && book_ctrl.init_done && exposure_ctrl.init_done
       && position_ctrl.init_done && lists_ctrl.init_done && throttle_ctrl.init_done;
+  assign ports_ready_next = ports_ready_q || init_done_all;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -224,7 +226,7 @@ module ptg_control
     end else begin
       init_pending  <= 1'b0;
       init_start_q  <= init_pending;
-      ports_ready_q <= ports_ready_q || init_done_all;
+      ports_ready_q <= ports_ready_next;
     end
   end
 
@@ -235,6 +237,7 @@ module ptg_control
   assign lists_ctrl.init_start = init_start_q;
   assign throttle_ctrl.init_start = init_start_q;
   assign status.ports_ready = ports_ready_q;
+  assign status.ports_ready_next = ports_ready_next;
 
   // banks and shadow hold
   logic active_bank;

@@ -213,13 +213,13 @@ module ptg_lookup
     end
   end
 
-  // reference-price stream, ready decided a cycle ahead
+  // reference-price stream, ready decided a cycle ahead, so it takes the next value of ports_ready
   logic ref_ready_next;
   logic ref_ready_q;
   logic ref_write;
 
-  assign ref_ready_next = status.ports_ready && !sweep_active && !ctrl.init_start && !order_issue
-      && !host_reference_next;
+  assign ref_ready_next = status.ports_ready_next && !sweep_active && !ctrl.init_start
+      && !order_issue && !host_reference_next;
 
   // An update for an instrument beyond the table is taken and dropped rather than aliased.
   assign ref_write = s_ref_valid && s_ref_ready && int'(s_ref_instrument) < NUM_INSTRUMENTS;

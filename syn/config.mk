@@ -32,17 +32,13 @@ unit_utilization_sequencer = 0.5
 # The lookup's macros split its rows, so the hold buffers of a unit laid out alone need more room.
 unit_utilization_lookup = 15
 
-# CTS balances the lookup's flops against the clock pins of its macros, so its tree is far deeper
-# than the default figure of syn/constraint.sdc. Its own figure is the smallest latency of its tree
-# (a flop) at the fast corner after the clock tree step of make pnr UNIT=lookup (363 ps, against
-# about 590 ps at its flops at the slow corner).
-unit_clock_insertion_lookup = 360
+# Hold repair of the lookup at the port clock of syn/constraint.sdc buffers most of its inputs,
+# and a few of those buffers land beside its macros, farther from a free site than detailed
+# placement searches by default, so its search reaches farther (in microns).
+unit_place_displacement_lookup = 200
 
-# The exposure's flops are balanced against its macros in the same way. Its figure is the smallest
-# latency of its tree at the fast corner in the final layout of its first run (226 ps, against
-# about 460 ps at its flops at the slow corner). That run missed hold by 6 ps at the fast corner on
-# a path into a macro after routing, so its hold repair keeps a margin.
-unit_clock_insertion_exposure = 225
+# The exposure's first run missed hold by 6 ps at the fast corner on a path into a macro after
+# routing, so its hold repair keeps a margin.
 unit_hold_margin_exposure = 20
 
 # table sizes of the reduced test build
@@ -89,7 +85,7 @@ export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export POST_FINAL_REPORT_TCL = $(PTG_ROOT)/syn/layout_report.tcl
 export PRE_CTS_TCL = $(PTG_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PTG_ROOT)/syn/hold_repair.tcl
-export PTG_CLOCK_INSERTION = $(unit_clock_insertion_$(PTG_UNIT))
+export PTG_PLACE_DISPLACEMENT = $(unit_place_displacement_$(PTG_UNIT))
 ifneq ($(unit_hold_margin_$(PTG_UNIT)),)
 export HOLD_SLACK_MARGIN = $(unit_hold_margin_$(PTG_UNIT))
 endif

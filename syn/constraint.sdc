@@ -7,13 +7,10 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # delays are referenced to a virtual clock that carries the tree's insertion delay. The figure is
 # the smallest latency of the hold line's clock tree at the fast corner after the clock tree step
 # of make pnr UNIT=hold_line (121 ps, against 199 to 228 ps at the slow corner), so no input gets
-# more hold margin than the block gives it. A unit whose tree runs much deeper gives its own figure
-# in syn/config.mk. Until the tree is built, clk carries the same figure as ideal latency, so
-# ideal-clock timing is as before.
+# more hold margin than the block gives it, and every unit takes it, however deep its own tree.
+# Until the tree is built, clk carries the same figure as ideal latency, so ideal-clock timing is
+# as before.
 set clock_insertion 120
-if {[info exists ::env(PTG_CLOCK_INSERTION)] && $::env(PTG_CLOCK_INSERTION) ne ""} {
-  set clock_insertion $::env(PTG_CLOCK_INSERTION)
-}
 create_clock -name port_clk -period $clk_period
 set_clock_latency -source $clock_insertion [get_clocks port_clk]
 set_clock_latency $clock_insertion [get_clocks clk]

@@ -67,7 +67,11 @@ module ptg_lookup_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) host_reference |-> !ref_ready);
 
   ref_ready_low_until_ports_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !ports_ready |=> !ref_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) ref_ready |-> ports_ready);
+
+  ref_ready_with_ports_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(ports_ready) |-> ref_ready || order_read || host_reference);
 
   ref_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |=> !ref_ready);

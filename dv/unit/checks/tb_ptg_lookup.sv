@@ -332,7 +332,6 @@ module tb_ptg_lookup
     int unsigned seed;
     int sweep_cycles;
     longint unsigned order_read_cycle;
-    logic previous_ready;
     int unsigned alias_step;
 
     seed = DefaultSeed;
@@ -359,7 +358,6 @@ module tb_ptg_lookup
     host_done_ram = 1'b0;
     last_key = 0;
     order_read_cycle = 0;
-    previous_ready = 1'b0;
 
     // reset and init sweep
     rst_n = 1'b0;
@@ -371,6 +369,7 @@ module tb_ptg_lookup
     record.account = '0;
     record.instrument = '0;
     status.ports_ready = 1'b0;
+    status.ports_ready_next = 1'b0;
     status.active_bank = 1'b0;
     ctrl.init_start = 1'b0;
     table_access.request = 1'b0;
@@ -421,7 +420,7 @@ module tb_ptg_lookup
         fail_message("config_out.valid without an order");
       end
 
-      if (status.ports_ready && previous_ready && s_ref_ready !== 1'b1) begin
+      if (status.ports_ready && s_ref_ready !== 1'b1) begin
         if (order_read_cycle != cycle && !(host_active && host_table == TABLE_REFERENCE_PRICE))
         begin
           fail_message("s_ref_ready low without an order read or host access");
@@ -430,10 +429,10 @@ module tb_ptg_lookup
       if (order_read_cycle == cycle && s_ref_ready !== 1'b0) begin
         fail_message("s_ref_ready high in an order read cycle");
       end
-      previous_ready = status.ports_ready;
 
-      // inputs of this cycle
-      status.ports_ready = ctrl.init_done;
+      // inputs of this cycle, ports_ready a register of init_done as in control
+      status.ports_ready = status.ports_ready_next;
+      status.ports_ready_next = status.ports_ready || ctrl.init_done;
 
       // the request falls in the cycle after the ack, as from a register
       if (!host_active && !table_access.request && chance(10)) host_begin();
