@@ -633,11 +633,11 @@ verdict order.
      - ``time_ns`` at c0 (at the cancel's build for a generated cancel)
 
 The record of a generated cancel has reason 0, the order's session, the cancel template's index,
-matched set, the cancel template's ``KIND``, the cancel's byte count (the image ``LENGTH``), the
-order's client order ID, open quantity, instrument, account and price in ticks, and the
-``time_ns`` of the cycle in which the cancel is built. The records of generated cancels are in the
-order of the cancels on the egress. Their place among the records of order-side messages depends
-on the cycle of the build and is not specified.
+matched set, the cancel template's ``KIND``, the cancel's byte count (the image ``LENGTH``, or 64
+when that is 0 or above 64), the order's client order ID, open quantity, instrument, account and
+price in ticks, and the ``time_ns`` of the cycle in which the cancel is built. The records of
+generated cancels are in the order of the cancels on the egress. Their place among the records of
+order-side messages depends on the cycle of the build and is not specified.
 
 Fields that the message did not carry read as zero in the notice and the audit record, and a
 field wider than its slot is cut to its low bits. For a ``FRAMING`` reject every field of the notice
