@@ -1514,9 +1514,12 @@ Bit *n* of the staging window is bit n mod 32 of ``DATA``\ (n div 32).
 With ``RATIO_EN`` = 0 a write of the account throttle table ignores the ratio fields.
 
 A deleted order's order-store entry has ``LIVE`` and ``ENDED`` clear, and the rest of it is left as
-it was. An empty index way has ``VALID`` clear and the rest of it is left as it was. The links of a
-slot that is in no list are left as they were and carry no meaning. After reset every entry of
-these tables reads as zero.
+it was. A report that ends an order changes only ``LIVE`` and ``ENDED`` of its entry, so a fill
+that ends it leaves the open quantity and notional, and an order that ends with a replace pending
+keeps ``PENDING`` and the pending fields. A replace ack or reject that clears a pending replace
+clears ``PENDING`` and leaves the pending fields as they were. An empty index way has ``VALID``
+clear and the rest of it is left as it was. The links of a slot that is in no list are left as they
+were and carry no meaning. After reset every entry of these tables reads as zero.
 
 Interrupts
 ~~~~~~~~~~
