@@ -1070,16 +1070,17 @@ Host interface
 --------------
 
 The AXI4-Lite slave accepts a write when both ``awvalid`` and ``wvalid`` are high and no write
-response is waiting, raising ``awready`` and ``wready`` together for one cycle. That cycle is the
-write cycle w. ``bvalid`` follows in the next cycle and holds until ``bready``. A read is accepted
-when ``arvalid`` is high and no read response is waiting, and ``rvalid`` follows in the next cycle.
-Address bits 1 and 0 are ignored. A write and a read can be accepted in the same cycle. A read
-returns the state of the cycle in which it is accepted, and a write takes effect at the end of its
-cycle w, so a read accepted in w returns the value from before the write, even for the same
-register. A read of an unmapped address returns 0 with ``SLVERR``. A write to an unmapped or
-read-only address, a write with ``wstrb`` other than ``4'hF``, a table command while a table access
-is busy, with an unknown table or an index out of range, or before the init sweep ends, has no
-effect and answers ``SLVERR``. ``awprot`` and ``arprot`` are ignored.
+response is waiting (``bvalid`` low), raising ``awready`` and ``wready`` together for one cycle.
+That cycle is the write cycle w. ``bvalid`` follows in the next cycle and holds until ``bready``. A
+read is accepted when ``arvalid`` is high and no read response is waiting (``rvalid`` low), and
+``rvalid`` follows in the next cycle. A write or read is therefore not accepted in the cycle in
+which the response before it is taken. Address bits 1 and 0 are ignored. A write and a read can be
+accepted in the same cycle. A read returns the state of the cycle in which it is accepted, and a
+write takes effect at the end of its cycle w, so a read accepted in w returns the value from before
+the write, even for the same register. A read of an unmapped address returns 0 with ``SLVERR``. A
+write to an unmapped or read-only address, a write with ``wstrb`` other than ``4'hF``, a table
+command while a table access is busy, with an unknown table or an index out of range, or before the
+init sweep ends, has no effect and answers ``SLVERR``. ``awprot`` and ``arprot`` are ignored.
 
 .. list-table:: Register map
    :header-rows: 1
