@@ -863,9 +863,12 @@ does not stop cancels or reports. A ``KILL_CONTROL`` write for a session or acco
 table, or with scope 3, has no effect. ``KILL_STATUS``, ``SESSION_KILL_LO``, ``SESSION_KILL_HI`` and
 ``ACCOUNT_KILL_STATE`` show the kill state that a message with its first beat in the cycle of the
 read would use, so a write shows from w + 4. ``IRQ_STATUS.KILL`` is set when a write or a report
-changes a kill bit. When a write and a kill raised by a report take effect in the same cycle, the
-write is applied first and the raise last. Each is a change of its own, so a clear and a raise of
-the same set bit in one cycle leave the bit set and still set ``IRQ_STATUS.KILL``.
+changes a kill bit. After a write accepted in w that changes a kill bit of any scope,
+``IRQ_STATUS.KILL`` reads 1 from w + 5, and ``irq`` is high from then when the bit is enabled. For
+a kill raised by a report that changes a bit, both hold from the report's commit cycle + 7. When a
+write and a kill raised by a report take effect in the same cycle, the write is applied first and
+the raise last. Each is a change of its own, so a clear and a raise of the same set bit in one
+cycle leave the bit set and still set ``IRQ_STATUS.KILL``.
 
 A kill write with ``MASS_CANCEL`` set also asks for a mass-cancel pass over its scope, which
 generates a cancel for the killed live orders of the scope (see below). The kill bits take effect by
