@@ -954,11 +954,11 @@ that the record of cancelled slots (below) shows as cancelled by the pass. An or
 by more than one pass, for example by a global pass and then by a pass of its account before the
 exchange has confirmed the first cancel, and each visit that finds its kill set builds a cancel. The
 exchange answers the later ones with cancel rejects. The cancel image, the cancel template and the
-session's ``LAYOUT`` are read in the bank active when the cancel is built. A parity error in one of
-them is a parity event logged with that table and index, and the cancel is still built from the
-stored data. Note that the ``PRICE`` field is not scaled back to wire units and never carries the
-price of a pending replace, so it is the wire price only when the cancel template's
-``PRICE_SCALE`` is 1.
+session's ``LAYOUT`` are read in the bank active when the cancel is built. A build that reads one
+or more of them with a parity error is one parity event, logged with the bad entry of the lowest
+table number, and the cancel is still built from the stored data. Note that the ``PRICE`` field is
+not scaled back to wire units and never carries the price of a pending replace, so it is the wire
+price only when the cancel template's ``PRICE_SCALE`` is 1.
 
 A pass never builds a cancel from an order-store entry with bad parity. That order is skipped, the
 error is a parity event (see Parity), and the pass goes on with the next order of its list or scan.
