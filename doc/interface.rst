@@ -107,7 +107,7 @@ Ports
    * - ``time_ns``
      - in
      - 64
-     - Free-running time in nanoseconds.
+     - Free-running time in nanoseconds, synchronous to ``clk``.
    * - ``s_axil_*``
      - in, out
      - 1 to 32
