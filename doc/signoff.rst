@@ -584,6 +584,9 @@ model on the current flow and gave the same figures to the tenth of a picosecond
 steps, because the ports of a unit laid out alone stand for flops of other units whose clock latency
 is only estimated. The verdict unit stopped at that cap (729 buffers) with the earlier model.
 
+The constraints set no clock uncertainty, input transition or output load, so the slacks below
+include none of them.
+
 Results
 ~~~~~~~
 
