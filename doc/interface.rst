@@ -183,16 +183,24 @@ Flow control
 * at least 6 cycles have passed since the previous first beat (c0 + 6 or later),
 * the egress FIFO was empty at the end of the previous cycle, so no released beat was waiting
   beyond its 32-cycle time,
-* the notice FIFO and the audit FIFO can each take one record for every message already inside the
-  pipeline plus one more,
-* while generated cancels flow (an audit record of a cancel was written in the last 64 cycles or
-  is waiting), the audit FIFO can also take four more records, and no cancel record was waiting for
-  room in the previous cycle.
+* in the previous cycle, the notice FIFO and the audit FIFO could each take one record for every
+  message then inside the pipeline plus one more,
+* while generated cancels flow (a cancel record was waiting in the previous cycle or was written in
+  one of the 64 cycles before it), the audit FIFO could also take four more records in the previous
+  cycle, and a cancel record was written in that cycle if one was waiting.
 
 Messages of five beats or fewer (up to 40 bytes) are therefore followed by a low
 ``s_order_tready`` until c6, and from six beats (41 bytes) up the ingress can run at the full beat
 rate. The FIFO rule returns the egress to the exact 32-cycle latency after any stall or cancel
 insertion, at the price of holding new messages back until the waiting beats have left.
+
+The notice FIFO holds 8 records and the audit FIFO 16. A message is inside the pipeline from c2 to
+c27, the cycle of its verdict. Its audit record, and for a rejected message its notice, is written
+in c27, and a record is in its FIFO from the cycle after it is written to the cycle in which its
+last beat is transferred. A cancel record waits from 9 cycles after its cancel is built to the
+cycle in which it is written. The oldest waiting record is written in the first cycle without an
+order verdict in which the audit FIFO can take one record for every message inside the pipeline
+plus two.
 
 Framing faults
 ~~~~~~~~~~~~~~

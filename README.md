@@ -152,7 +152,6 @@ Release 1.0 is not declared yet. Its sign-off still lacks a full-size `make synt
 run and one `make netlist-test` run of the release RTL.
 
 - After a list parity error a session or account pass over a full book scans every order-store slot, at 25 to 230 cycles per cancel instead of 8, because only the lists record the slots of a scope (`cancel_gen_scan_scope`, a known-issue test of `make test`, Design Review case W4).
-- Between messages the notice and audit room terms of `s_order_tready` use FIFO counts a cycle older than Interface Specification, Order ingress, Flow control states, so the port can open a cycle late or, while cancels flow, admit a message with three spare audit records instead of four, without losing a record (found by reading the RTL, no test compares `tready` with the rule).
 - `s_ref_ready` rises one cycle after `STATUS.INIT_DONE` first reads 1 rather than in that cycle (found by reading the RTL, `lookup_1` skips that cycle).
 - Separate passes follow one another at the walker's turnaround, 25.0 cycles per pass for 32 account passes of one order each, and the specification sets no interval between passes (`gate_cancel_rate`).
 - Kill requests that find the 32-place request queue full wait in an overflow set until its newest request is due, so while the queue stays full each further request delays them, as the specification states. At one write every second cycle this needs a request still queued 68 cycles after its write (`kill_1`, `kill_2`, Design Review case T16).
