@@ -107,7 +107,7 @@ Ports
    * - ``time_ns``
      - in
      - 64
-     - Free-running time in nanoseconds.
+     - Free-running time in nanoseconds, synchronous to ``clk``.
    * - ``s_axil_*``
      - in, out
      - 1 to 32
@@ -183,16 +183,24 @@ Flow control
 * at least 6 cycles have passed since the previous first beat (c0 + 6 or later),
 * the egress FIFO was empty at the end of the previous cycle, so no released beat was waiting
   beyond its 32-cycle time,
-* the notice FIFO and the audit FIFO can each take one record for every message already inside the
-  pipeline plus one more,
-* while generated cancels flow (an audit record of a cancel was written in the last 64 cycles or
-  is waiting), the audit FIFO can also take four more records, and no cancel record was waiting for
-  room in the previous cycle.
+* in the previous cycle, the notice FIFO and the audit FIFO could each take one record for every
+  message then inside the pipeline plus one more,
+* while generated cancels flow (a cancel record was waiting in the previous cycle or was written in
+  one of the 64 cycles before it), the audit FIFO could also take four more records in the previous
+  cycle, and a cancel record was written in that cycle if one was waiting.
 
 Messages of five beats or fewer (up to 40 bytes) are therefore followed by a low
 ``s_order_tready`` until c6, and from six beats (41 bytes) up the ingress can run at the full beat
 rate. The FIFO rule returns the egress to the exact 32-cycle latency after any stall or cancel
 insertion, at the price of holding new messages back until the waiting beats have left.
+
+The notice FIFO holds 8 records and the audit FIFO 16. A message is inside the pipeline from c2 to
+c27, the cycle of its verdict. Its audit record, and for a rejected message its notice, is written
+in c27, and a record is in its FIFO from the cycle after it is written to the cycle in which its
+last beat is transferred. A cancel record waits from 9 cycles after its cancel is built to the
+cycle in which it is written. The oldest waiting record is written in the first cycle without an
+order verdict in which the audit FIFO can take one record for every message inside the pipeline
+plus two.
 
 Framing faults
 ~~~~~~~~~~~~~~
@@ -633,11 +641,11 @@ verdict order.
      - ``time_ns`` at c0 (at the cancel's build for a generated cancel)
 
 The record of a generated cancel has reason 0, the order's session, the cancel template's index,
-matched set, the cancel template's ``KIND``, the cancel's byte count (the image ``LENGTH``), the
-order's client order ID, open quantity, instrument, account and price in ticks, and the
-``time_ns`` of the cycle in which the cancel is built. The records of generated cancels are in the
-order of the cancels on the egress. Their place among the records of order-side messages depends
-on the cycle of the build and is not specified.
+matched set, the cancel template's ``KIND``, the cancel's byte count (the image ``LENGTH``, or 64
+when that is 0 or above 64), the order's client order ID, open quantity, instrument, account and
+price in ticks, and the ``time_ns`` of the cycle in which the cancel is built. The records of
+generated cancels are in the order of the cancels on the egress. Their place among the records of
+order-side messages depends on the cycle of the build and is not specified.
 
 Fields that the message did not carry read as zero in the notice and the audit record, and a
 field wider than its slot is cut to its low bits. For a ``FRAMING`` reject every field of the notice
@@ -863,9 +871,12 @@ does not stop cancels or reports. A ``KILL_CONTROL`` write for a session or acco
 table, or with scope 3, has no effect. ``KILL_STATUS``, ``SESSION_KILL_LO``, ``SESSION_KILL_HI`` and
 ``ACCOUNT_KILL_STATE`` show the kill state that a message with its first beat in the cycle of the
 read would use, so a write shows from w + 4. ``IRQ_STATUS.KILL`` is set when a write or a report
-changes a kill bit. When a write and a kill raised by a report take effect in the same cycle, the
-write is applied first and the raise last. Each is a change of its own, so a clear and a raise of
-the same set bit in one cycle leave the bit set and still set ``IRQ_STATUS.KILL``.
+changes a kill bit. After a write accepted in w that changes a kill bit of any scope,
+``IRQ_STATUS.KILL`` reads 1 from w + 5, and ``irq`` is high from then when the bit is enabled. For
+a kill raised by a report that changes a bit, both hold from the report's commit cycle + 7. When a
+write and a kill raised by a report take effect in the same cycle, the write is applied first and
+the raise last. Each is a change of its own, so a clear and a raise of the same set bit in one
+cycle leave the bit set and still set ``IRQ_STATUS.KILL``.
 
 A kill write with ``MASS_CANCEL`` set also asks for a mass-cancel pass over its scope, which
 generates a cancel for the killed live orders of the scope (see below). The kill bits take effect by
@@ -951,11 +962,11 @@ that the record of cancelled slots (below) shows as cancelled by the pass. An or
 by more than one pass, for example by a global pass and then by a pass of its account before the
 exchange has confirmed the first cancel, and each visit that finds its kill set builds a cancel. The
 exchange answers the later ones with cancel rejects. The cancel image, the cancel template and the
-session's ``LAYOUT`` are read in the bank active when the cancel is built. A parity error in one of
-them is a parity event logged with that table and index, and the cancel is still built from the
-stored data. Note that the ``PRICE`` field is not scaled back to wire units and never carries the
-price of a pending replace, so it is the wire price only when the cancel template's
-``PRICE_SCALE`` is 1.
+session's ``LAYOUT`` are read in the bank active when the cancel is built. A build that reads one
+or more of them with a parity error is one parity event, logged with the bad entry of the lowest
+table number, and the cancel is still built from the stored data. Note that the ``PRICE`` field is
+not scaled back to wire units and never carries the price of a pending replace, so it is the wire
+price only when the cancel template's ``PRICE_SCALE`` is 1.
 
 A pass never builds a cancel from an order-store entry with bad parity. That order is skipped, the
 error is a parity event (see Parity), and the pass goes on with the next order of its list or scan.
@@ -1070,16 +1081,17 @@ Host interface
 --------------
 
 The AXI4-Lite slave accepts a write when both ``awvalid`` and ``wvalid`` are high and no write
-response is waiting, raising ``awready`` and ``wready`` together for one cycle. That cycle is the
-write cycle w. ``bvalid`` follows in the next cycle and holds until ``bready``. A read is accepted
-when ``arvalid`` is high and no read response is waiting, and ``rvalid`` follows in the next cycle.
-Address bits 1 and 0 are ignored. A write and a read can be accepted in the same cycle. A read
-returns the state of the cycle in which it is accepted, and a write takes effect at the end of its
-cycle w, so a read accepted in w returns the value from before the write, even for the same
-register. A read of an unmapped address returns 0 with ``SLVERR``. A write to an unmapped or
-read-only address, a write with ``wstrb`` other than ``4'hF``, a table command while a table access
-is busy, with an unknown table or an index out of range, or before the init sweep ends, has no
-effect and answers ``SLVERR``. ``awprot`` and ``arprot`` are ignored.
+response is waiting (``bvalid`` low), raising ``awready`` and ``wready`` together for one cycle.
+That cycle is the write cycle w. ``bvalid`` follows in the next cycle and holds until ``bready``. A
+read is accepted when ``arvalid`` is high and no read response is waiting (``rvalid`` low), and
+``rvalid`` follows in the next cycle. A write or read is therefore not accepted in the cycle in
+which the response before it is taken. Address bits 1 and 0 are ignored. A write and a read can be
+accepted in the same cycle. A read returns the state of the cycle in which it is accepted, and a
+write takes effect at the end of its cycle w, so a read accepted in w returns the value from before
+the write, even for the same register. A read of an unmapped address returns 0 with ``SLVERR``. A
+write to an unmapped or read-only address, a write with ``wstrb`` other than ``4'hF``, a table
+command while a table access is busy, with an unknown table or an index out of range, or before the
+init sweep ends, has no effect and answers ``SLVERR``. ``awprot`` and ``arprot`` are ignored.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1514,9 +1526,12 @@ Bit *n* of the staging window is bit n mod 32 of ``DATA``\ (n div 32).
 With ``RATIO_EN`` = 0 a write of the account throttle table ignores the ratio fields.
 
 A deleted order's order-store entry has ``LIVE`` and ``ENDED`` clear, and the rest of it is left as
-it was. An empty index way has ``VALID`` clear and the rest of it is left as it was. The links of a
-slot that is in no list are left as they were and carry no meaning. After reset every entry of
-these tables reads as zero.
+it was. A report that ends an order changes only ``LIVE`` and ``ENDED`` of its entry, so a fill
+that ends it leaves the open quantity and notional, and an order that ends with a replace pending
+keeps ``PENDING`` and the pending fields. A replace ack or reject that clears a pending replace
+clears ``PENDING`` and leaves the pending fields as they were. An empty index way has ``VALID``
+clear and the rest of it is left as it was. The links of a slot that is in no list are left as they
+were and carry no meaning. After reset every entry of these tables reads as zero.
 
 Interrupts
 ~~~~~~~~~~
