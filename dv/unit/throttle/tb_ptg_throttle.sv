@@ -1095,6 +1095,7 @@ module tb_ptg_throttle;
     throttle_ctrl.init_start = 1'b0;
     lookup_ctrl.init_start = 1'b0;
     status.ports_ready = 1'b0;
+    status.ports_ready_next = 1'b0;
     status.active_bank = 1'b0;
     lookup_table.request = 1'b0;
     lookup_table.write = 1'b0;
@@ -1156,6 +1157,8 @@ module tb_ptg_throttle;
       entry.fill_ratio = 16'd1;
       write_account_config(1'b0, int'(hot_account[0]), entry, 1'b0);
     end
+    status.ports_ready_next <= 1'b1;
+    @(posedge clk);
     status.ports_ready <= 1'b1;
     @(posedge clk);
     cycle <= 0;
