@@ -126,7 +126,10 @@ position and throttle errors count only when the book did not mark the report un
 throttle error is that of a fill with ``RATIO_EN``, in its account throttle entry or in the account
 config entry it reads for the ratio fields. A report not applied for parity raises the global kill
 (bad book entry) or the kill of the order's account, and is counted in ``REPORTS_INVALID``. A valid
-report without a parity error that the book marks unknown is counted in ``REPORTS_UNKNOWN``.
+report without a parity error that the book marks unknown is counted in ``REPORTS_UNKNOWN``. All
+report counts are raised from these results in C0 + 2, after the commit. A report with an
+extraction fault still takes its commit slot and is counted there in ``REPORTS_INVALID``, and
+every other report is counted in ``REPORTS_BY_KIND`` by the kind that the book carries to C0 + 2.
 
 Timeline of an order-side message
 ---------------------------------
@@ -188,9 +191,9 @@ Interfaces
    * - ``ptg_result_if``
      - each unit to verdict and sequencer
      - ``valid`` in C0 + 2 of every operation, the unit's fail bits (orders), parity error with
-       its lowest table and index, and from the book for reports ``invalid`` (extraction fault),
-       ``unknown`` (no order to apply to, or a race with its own order) and the order's
-       ``account``
+       its lowest table and index, and from the book for reports ``kind``, ``invalid``
+       (extraction fault), ``unknown`` (no order to apply to, or a race with its own order) and
+       the order's ``account``
    * - ``ptg_book_if``
      - book to exposure and position
      - in C1: the operation's kind, account, instrument, side, whether it is effective, the old
@@ -255,7 +258,9 @@ Interfaces
        dropped
    * - ``ptg_report_event_if``
      - sequencer to control
-     - ``REPORTS_UNKNOWN`` and ``REPORTS_INVALID`` strobes
+     - counter strobes in C0 + 2 of every report: ``extracted`` with the report's ``kind`` for
+       ``REPORTS_BY_KIND``, ``unknown`` for ``REPORTS_UNKNOWN`` and ``invalid`` for
+       ``REPORTS_INVALID``
    * - ``ptg_table_if``
      - table access to each unit
      - host reads and writes, one at a time. A write to the exposure, position or a throttle

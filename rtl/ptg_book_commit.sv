@@ -350,6 +350,7 @@ module ptg_book_commit
     logic                        mismatch;
     logic                        insert;
     logic                        replace_ok;
+    logic [2:0]                  kind;
     logic                        report_valid;
     logic                        unknown;
     logic                        removal;
@@ -426,6 +427,7 @@ module ptg_book_commit
       end else if (report_c0) begin
         c1_key                   <= report.key;
         c1_bucket                <= report.bucket;
+        stage.kind               <= report.kind;
         stage.report_valid       <= !report.invalid;
         stage.unknown            <= report_unknown;
         stage.found              <= report.found;
@@ -527,6 +529,7 @@ module ptg_book_commit
       result.parity_error <= parity_counts;
       result.parity_table <= parity_counts ? parity_table : TABLE_ORDER_TEMPLATE;
       result.parity_index <= parity_counts ? parity_index : '0;
+      result.kind         <= stage.kind;
       result.invalid      <= stage.source == SOURCE_REPORT && !stage.report_valid;
       result.unknown      <= stage.unknown;
       result.account      <= stage.account;

@@ -412,7 +412,6 @@ module ptg_control
       .counter_clear(counter_clear),
       .cancel_built (MASS_CANCEL_EN && pass_status.cancel_built),
       .verdict      (verdict),
-      .report_record(report_record),
       .report_event (report_event),
       .counter_words(counter_words)
   );

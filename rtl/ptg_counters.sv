@@ -8,7 +8,6 @@ module ptg_counters
     input  logic                                              counter_clear,
     input  logic                                              cancel_built,
            ptg_verdict_if.sink                                verdict,
-           ptg_record_if.sink                                 report_record,
            ptg_report_event_if.sink                           report_event,
     output logic                    [COUNTER_WORDS-1:0][31:0] counter_words
 );
@@ -49,21 +48,9 @@ module ptg_counters
     end
   end
 
-  // report kind, taken with the keys and counted when the report's price is valid
-  logic [2:0] report_kind;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      report_kind <= '0;
-    end else if (report_record.key_valid) begin
-      report_kind <= report_record.kind;
-    end
-  end
-
   // event strobes
   logic [NUM_REASONS-1:0] verdict_hit;
   logic report_invalid_hit;
-  logic state_invalid_hit;
   logic report_unknown_hit;
   logic [NUM_REPORT_KINDS-1:0] report_kind_hit;
   logic cancel_built_hit;
@@ -72,7 +59,6 @@ module ptg_counters
     if (!rst_n) begin
       verdict_hit        <= '0;
       report_invalid_hit <= 1'b0;
-      state_invalid_hit  <= 1'b0;
       report_unknown_hit <= 1'b0;
       report_kind_hit    <= '0;
       cancel_built_hit   <= 1'b0;
@@ -80,12 +66,10 @@ module ptg_counters
       for (int r = 0; r < NUM_REASONS; r++) begin
         verdict_hit[r] <= verdict.valid && verdict.reason == reason_e'(r);
       end
-      report_invalid_hit <= report_record.price_valid && report_record.report_invalid;
-      state_invalid_hit  <= report_event.invalid;
+      report_invalid_hit <= report_event.invalid;
       report_unknown_hit <= report_event.unknown;
       for (int k = 0; k < NUM_REPORT_KINDS; k++) begin
-        report_kind_hit[k] <= report_record.price_valid && !report_record.report_invalid
-            && int'(report_kind) == k;
+        report_kind_hit[k] <= report_event.extracted && int'(report_event.kind) == k;
       end
       cancel_built_hit <= cancel_built;
     end
@@ -115,7 +99,7 @@ module ptg_counters
             + 32'(verdict_hit[r]);
       end
       reports_invalid <= (clear_copy[ClearReportsInvalid] ? '0 : reports_invalid)
-          + 32'(report_invalid_hit) + 32'(state_invalid_hit);
+          + 32'(report_invalid_hit);
       reports_unknown <= (clear_copy[ClearReportsUnknown] ? '0 : reports_unknown)
           + 32'(report_unknown_hit);
       for (int k = 0; k < NUM_REPORT_KINDS; k++) begin

@@ -259,6 +259,7 @@ module ptg_exposure
       result.parity_error <= c1_in_use && c1_entry_bad;
       result.parity_table <= TABLE_ACCOUNT_EXPOSURE;
       result.parity_index <= TABLE_INDEX_WIDTH'(c1_address);
+      result.kind <= '0;
       result.invalid <= 1'b0;
       result.unknown <= 1'b0;
       result.account <= '0;

@@ -362,6 +362,7 @@ module ptg_position
       result.parity_error <= (order_in_use || report_in_use) && c1_any_bad;
       result.parity_table <= TABLE_POSITION;
       result.parity_index <= TABLE_INDEX_WIDTH'({c1_address, c1_bad_way});
+      result.kind <= '0;
       result.invalid <= 1'b0;
       result.unknown <= 1'b0;
       result.account <= '0;

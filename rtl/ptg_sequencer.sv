@@ -228,9 +228,11 @@ module ptg_sequencer
   end
 
   // report events, state parity event and kill raise
+  assign report_event.extracted = report_done && report_valid;
+  assign report_event.kind = book_result.kind;
   assign report_event.unknown = report_done && report_valid && book_result.unknown && !book_bad
       && !state_bad;
-  assign report_event.invalid = report_done && report_bad;
+  assign report_event.invalid = report_done && (!report_valid || report_bad);
 
   assign report_parity.event_valid = report_done && report_bad;
 

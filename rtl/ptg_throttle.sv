@@ -569,6 +569,7 @@ module ptg_throttle
         result.parity_table <= TABLE_SESSION_THROTTLE;
         result.parity_index <= TABLE_INDEX_WIDTH'(c1_session);
       end
+      result.kind <= '0;
       result.invalid <= 1'b0;
       result.unknown <= 1'b0;
       result.account <= '0;

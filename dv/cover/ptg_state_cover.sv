@@ -159,7 +159,7 @@ bind ptg_gate ptg_state_cover u_state_cover (
     .report_matched     (report_record.matched),
     .report_kind        (report_record.kind),
     .report_unknown     (report_event.unknown),
-    .report_rejected    (report_event.invalid),
+    .report_rejected    (report_event.extracted && report_event.invalid),
     .order_start        (order_frame.start),
     .active_bank        (status.active_bank),
     .kill_write         (kill_host.write),

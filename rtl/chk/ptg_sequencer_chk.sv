@@ -29,6 +29,7 @@ module ptg_sequencer_chk
     input source_e position_source,
     input logic    throttle_valid,
     input source_e throttle_source,
+    input logic    report_extracted,
     input logic    report_unknown,
     input logic    report_invalid,
     input logic    parity_event,
@@ -180,18 +181,23 @@ module ptg_sequencer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       c2_valid && c2_source == SOURCE_ORDER |-> verdict_valid);
 
-  // report events only for reports, one kind at a time
+  // report events only for reports, every report counted at its commit
   report_events_for_reports :
   assert property (@(posedge clk) disable iff (!rst_n)
-      report_unknown || report_invalid || parity_event || kill_raise
+      report_extracted || report_unknown || report_invalid || parity_event || kill_raise
       |-> c2_valid && c2_source == SOURCE_REPORT);
 
+  report_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c2_valid && c2_source == SOURCE_REPORT |-> report_extracted || report_invalid);
+
   unknown_or_invalid :
-  assert property (@(posedge clk) disable iff (!rst_n) !(report_unknown && report_invalid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_unknown |-> report_extracted && !report_invalid);
 
   parity_raises_kill :
   assert property (@(posedge clk) disable iff (!rst_n)
-      parity_event == kill_raise && parity_event == report_invalid);
+      parity_event == kill_raise && parity_event == (report_extracted && report_invalid));
 
   // age of every waiting operation, for the ready order and the wait limit in concurrent form
   localparam int AgeWidth = 4;
@@ -268,34 +274,35 @@ endmodule
 bind ptg_sequencer ptg_sequencer_chk #(
     .QUEUE_DEPTH(QueueDepth)
 ) u_ptg_sequencer_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .order_start    (order_frame.start),
-    .report_done    (report_frame.done),
-    .exposure_push  (exposure_push),
-    .position_push  (position_push),
-    .throttle_push  (throttle_push),
-    .push_table     (host_table),
-    .report_push    (report_push),
-    .host_push      (host_push),
-    .serve          (serve),
-    .queue_head_host(queue[0].host),
-    .queue_count    (int'(queue_count)),
-    .c0             (commit.c0),
-    .source         (commit.source),
-    .host_table     (commit.host_table),
-    .apply_valid    (commit.apply_valid),
-    .verdict_valid  (verdict.valid),
-    .book_valid     (book_result.valid),
-    .book_source    (book_result.source),
-    .exposure_valid (exposure_result.valid),
-    .exposure_source(exposure_result.source),
-    .position_valid (position_result.valid),
-    .position_source(position_result.source),
-    .throttle_valid (throttle_result.valid),
-    .throttle_source(throttle_result.source),
-    .report_unknown (report_event.unknown),
-    .report_invalid (report_event.invalid),
-    .parity_event   (report_parity.event_valid),
-    .kill_raise     (kill_raise.raise)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .order_start     (order_frame.start),
+    .report_done     (report_frame.done),
+    .exposure_push   (exposure_push),
+    .position_push   (position_push),
+    .throttle_push   (throttle_push),
+    .push_table      (host_table),
+    .report_push     (report_push),
+    .host_push       (host_push),
+    .serve           (serve),
+    .queue_head_host (queue[0].host),
+    .queue_count     (int'(queue_count)),
+    .c0              (commit.c0),
+    .source          (commit.source),
+    .host_table      (commit.host_table),
+    .apply_valid     (commit.apply_valid),
+    .verdict_valid   (verdict.valid),
+    .book_valid      (book_result.valid),
+    .book_source     (book_result.source),
+    .exposure_valid  (exposure_result.valid),
+    .exposure_source (exposure_result.source),
+    .position_valid  (position_result.valid),
+    .position_source (position_result.source),
+    .throttle_valid  (throttle_result.valid),
+    .throttle_source (throttle_result.source),
+    .report_extracted(report_event.extracted),
+    .report_unknown  (report_event.unknown),
+    .report_invalid  (report_event.invalid),
+    .parity_event    (report_parity.event_valid),
+    .kill_raise      (kill_raise.raise)
 );

@@ -1,8 +1,10 @@
 interface ptg_report_event_if;
-  // counter strobes for reports decided at their commit
-  logic unknown;
-  logic invalid;
+  // counter strobes of a report at its commit, in C0 + 2
+  logic       extracted;
+  logic [2:0] kind;
+  logic       unknown;
+  logic       invalid;
 
-  modport source(output unknown, output invalid);
-  modport sink(input unknown, input invalid);
+  modport source(output extracted, output kind, output unknown, output invalid);
+  modport sink(input extracted, input kind, input unknown, input invalid);
 endinterface

@@ -9,7 +9,8 @@ interface ptg_result_if;
   table_e                                 parity_table;
   logic           [TABLE_INDEX_WIDTH-1:0] parity_index;
 
-  // book only, for reports: extraction fault, no order found, and the order's account
+  // book only, for reports: kind, extraction fault, no order found, and the order's account
+  logic           [                  2:0] kind;
   logic                                   invalid;
   logic                                   unknown;
   logic           [ ACCOUNT_ID_WIDTH-1:0] account;
@@ -21,6 +22,7 @@ interface ptg_result_if;
       output parity_error,
       output parity_table,
       output parity_index,
+      output kind,
       output invalid,
       output unknown,
       output account
@@ -32,6 +34,7 @@ interface ptg_result_if;
       input parity_error,
       input parity_table,
       input parity_index,
+      input kind,
       input invalid,
       input unknown,
       input account

@@ -160,6 +160,7 @@ module ptg_sequencer_formal
   assign verdict.valid                = 1'b1;
   assign verdict.release_message      = verdict_release;
   assign book_result.parity_error     = result_flags[0];
+  assign book_result.kind             = '0;
   assign book_result.invalid          = result_flags[1];
   assign book_result.unknown          = result_flags[2];
   assign book_result.parity_table     = TABLE_ORDER_STORE;

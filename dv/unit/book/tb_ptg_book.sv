@@ -1031,6 +1031,10 @@ module tb_ptg_book
           "%s: invalid %b, expected %b", describe(operation), result.invalid, operation.invalid),
           "check_result");
     if (operation.invalid) return;
+    if (result.kind !== operation.kind)
+      fail_message($sformatf(
+                   "%s: kind %0d, expected %0d", describe(operation), result.kind, operation.kind),
+                   "check_result");
     if (operation.racy && !operation.unknown) begin
       if (result.unknown === 1'b1) begin
         note("race_unknown");

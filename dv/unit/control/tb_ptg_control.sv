@@ -1227,28 +1227,53 @@ module tb_ptg_control #(
       end
     end
 
-  // report counter strobes of the sequencer, at most one a cycle: 1 unknown, 2 not applied for
-  // parity
-  int report_event_pending[$];
+  // report commits as the sequencer strobes them, at most one a cycle
+  typedef enum int {
+    COMMIT_APPLIED,
+    COMMIT_UNKNOWN,
+    COMMIT_STATE_PARITY,
+    COMMIT_EXTRACTION_FAULT
+  } commit_outcome_e;
+
+  typedef struct {
+    commit_outcome_e outcome;
+    int              kind;
+  } report_commit_t;
+
+  report_commit_t report_commit_pending[$];
 
   initial
     forever begin
       @(posedge clk);
-      if (report_event_pending.size() != 0) begin
-        int kind;
-        kind = report_event_pending.pop_front();
-        report_event.unknown <= kind == 1;
-        report_event.invalid <= kind == 2;
+      if (report_commit_pending.size() != 0) begin
+        report_commit_t report_commit;
+        report_commit = report_commit_pending.pop_front();
+        report_event.extracted <= report_commit.outcome != COMMIT_EXTRACTION_FAULT;
+        report_event.kind <= 3'(report_commit.kind);
+        report_event.unknown <= report_commit.outcome == COMMIT_UNKNOWN;
+        report_event.invalid <= report_commit.outcome == COMMIT_STATE_PARITY
+            || report_commit.outcome == COMMIT_EXTRACTION_FAULT;
       end else begin
+        report_event.extracted <= 1'b0;
+        report_event.kind <= 3'($urandom);
         report_event.unknown <= 1'b0;
         report_event.invalid <= 1'b0;
       end
     end
 
-  task automatic queue_report_event(input int kind);
-    report_event_pending.push_back(kind);
-    if (kind == 1) expected_reports_unknown++;
-    else expected_reports_invalid++;
+  // every report without an extraction fault counts by kind, and extraction faults and state
+  // parity errors count as invalid
+  task automatic queue_report_commit(input commit_outcome_e outcome, input int kind);
+    report_commit_pending.push_back('{outcome: outcome, kind: kind});
+    if (outcome != COMMIT_EXTRACTION_FAULT) expected_reports_by_kind[kind]++;
+    if (outcome == COMMIT_UNKNOWN) expected_reports_unknown++;
+    if (outcome == COMMIT_STATE_PARITY || outcome == COMMIT_EXTRACTION_FAULT) begin
+      expected_reports_invalid++;
+    end
+  endtask
+
+  task automatic drain_report_commits();
+    while (report_commit_pending.size() != 0) @(posedge clk);
   endtask
 
   task automatic drive_verdict(input int reason);
@@ -1257,6 +1282,7 @@ module tb_ptg_control #(
     @(posedge clk);
   endtask
 
+  // extraction record of a report, which raises its parity event but is counted only at its commit
   task automatic drive_report(input int kind, input logic invalid, input logic template_bad,
                               input logic session_bad, input int template_index, input int session);
     report_record.key_valid             <= 1'b1;
@@ -1278,8 +1304,6 @@ module tb_ptg_control #(
     @(posedge clk);
     report_record.price_valid    <= 1'b0;
     report_record.report_invalid <= 1'($urandom);
-    if (invalid) expected_reports_invalid++;
-    else expected_reports_by_kind[kind]++;
     if (template_bad || session_bad) expected_parity_count++;
   endtask
 
@@ -1952,7 +1976,6 @@ module tb_ptg_control #(
         free_parity.event_valid   <= 1'b0;
       end
     join
-    expected_reports_invalid++;
     expected_parity_count += 6;
     wait_idle();
     read_value(RegParityCount, value);
@@ -2053,6 +2076,7 @@ module tb_ptg_control #(
   task automatic test_counters();
     logic [31:0] value;
     int next_report;
+    int commit_kind;
     clear_expected_counters();
     write_ok(RegControl, 32'd1);
     repeat (2) @(posedge clk);
@@ -2060,7 +2084,10 @@ module tb_ptg_control #(
 
     next_report = 0;
     for (int step = 0; step < 3000; step++) begin
-      if ($urandom_range(3, 0) == 0) queue_report_event($urandom_range(2, 1));
+      if ($urandom_range(1, 0) == 0) begin
+        commit_kind = $urandom_range(NUM_REPORT_KINDS - 1, 0);
+        queue_report_commit(commit_outcome_e'($urandom_range(3, 0)), commit_kind);
+      end
       if ($urandom_range(2, 0) == 0) begin
         drive_verdict($urandom_range(NUM_REASONS - 1, 0));
       end else if (step >= next_report && $urandom_range(3, 0) == 0) begin
@@ -2081,10 +2108,11 @@ module tb_ptg_control #(
         @(posedge clk);
       end
     end
-    while (verdict_pending.size() != 0 || report_event_pending.size() != 0) @(posedge clk);
+    while (verdict_pending.size() != 0 || report_commit_pending.size() != 0) @(posedge clk);
     repeat (4) @(posedge clk);
     check_counters("after traffic");
     check(expected_reports_unknown > 100, "too few REPORTS_UNKNOWN strobes");
+    check(expected_reports_invalid > 200, "too few REPORTS_INVALID strobes");
 
     // every reason at least once, back to back
     for (int r = 0; r < NUM_REASONS; r++) drive_verdict(r);
@@ -2098,6 +2126,42 @@ module tb_ptg_control #(
     write_ok(RegControl, 32'd1);
     clear_expected_counters();
     check_counters("after second clear");
+  endtask
+
+  // A report's validity is ready 12 cycles before its earliest commit, and its counts wait for the
+  // commit strobe.
+  localparam int RecordToCommit = 12;
+
+  task automatic test_report_counts_at_commit();
+    commit_outcome_e outcome;
+    write_ok(RegControl, 32'd1);
+    repeat (4) @(posedge clk);
+    clear_expected_counters();
+    check_counters("before the reports");
+
+    for (int kind = 0; kind < NUM_REPORT_KINDS; kind++) begin
+      for (int fault = 0; fault < 2; fault++) begin
+        drive_report(kind, 1'(fault), 1'b0, 1'b0, kind, kind);
+        repeat (RecordToCommit) @(posedge clk);
+        check_counters($sformatf("kind %0d, fault %0d, extracted and not committed", kind, fault));
+        queue_report_commit(fault != 0 ? COMMIT_EXTRACTION_FAULT : COMMIT_APPLIED, kind);
+        drain_report_commits();
+        repeat (4) @(posedge clk);
+        check_counters($sformatf("kind %0d, fault %0d, after its commit", kind, fault));
+      end
+    end
+
+    // commits without a record in flight, every outcome and kind
+    for (int kind = 0; kind < NUM_REPORT_KINDS; kind++) begin
+      outcome = outcome.first();
+      do begin
+        queue_report_commit(outcome, kind);
+        outcome = outcome.next();
+      end while (outcome != outcome.first());
+    end
+    drain_report_commits();
+    repeat (4) @(posedge clk);
+    check_counters("after commits alone");
   endtask
 
   // state tables read from the owners' stores
@@ -3389,6 +3453,8 @@ module tb_ptg_control #(
     free_parity.event_valid = 1'b0;
     free_parity.table_id = TABLE_FREE_LIST;
     free_parity.index = '0;
+    report_event.extracted = 1'b0;
+    report_event.kind = '0;
     report_event.unknown = 1'b0;
     report_event.invalid = 1'b0;
     drawn_raise = 1'b0;
@@ -3474,6 +3540,8 @@ module tb_ptg_control #(
     $display("control: log clear race done, %0d checks failed", failed);
     test_counters();
     $display("control: counters done, %0d checks failed", failed);
+    test_report_counts_at_commit();
+    $display("control: report counts at commit done, %0d checks failed", failed);
     test_state_tables();
     $display("control: state tables done, %0d checks failed", failed);
     test_report_hold();

@@ -880,6 +880,7 @@ module tb_ptg_egress;
     result.parity_error = parity_error;
     result.parity_table = parity_table;
     result.parity_index = parity_index;
+    result.kind = 3'($urandom);
     result.invalid = 1'($urandom);
     result.unknown = 1'($urandom);
     result.account = ACCOUNT_ID_WIDTH'($urandom);

@@ -79,6 +79,7 @@ module tb_ptg_sequencer;
 
   typedef struct {
     source_e                        source;
+    logic [2:0]                     kind;
     logic                           invalid;
     logic                           unknown;
     logic                           book_bad;
@@ -227,6 +228,7 @@ module tb_ptg_sequencer;
   function automatic results_t random_results(input source_e source);
     results_t r;
     r.source = source;
+    r.kind = 3'($urandom_range(NUM_REPORT_KINDS - 1, 0));
     r.invalid = $urandom_range(99, 0) < 15;
     r.unknown = $urandom_range(99, 0) < 20;
     r.book_bad = $urandom_range(99, 0) < 8;
@@ -264,12 +266,15 @@ module tb_ptg_sequencer;
     position_result.parity_error <= r.position_bad;
     position_result.parity_table <= TABLE_POSITION;
     position_result.parity_index <= TABLE_INDEX_WIDTH'(r.position_index);
+    book_result.kind <= r.kind;
     book_result.invalid <= r.invalid;
     book_result.unknown <= r.unknown;
     book_result.account <= ACCOUNT_ID_WIDTH'(r.account);
+    exposure_result.kind <= 3'($urandom);
     exposure_result.invalid <= 1'($urandom);
     exposure_result.unknown <= 1'($urandom);
     exposure_result.account <= ACCOUNT_ID_WIDTH'($urandom);
+    position_result.kind <= 3'($urandom);
     position_result.invalid <= 1'($urandom);
     position_result.unknown <= 1'($urandom);
     position_result.account <= ACCOUNT_ID_WIDTH'($urandom);
@@ -457,6 +462,8 @@ module tb_ptg_sequencer;
         logic is_report;
         logic bad;
         logic expect_unknown;
+        logic expect_extracted;
+        logic expect_invalid;
         table_e expect_parity_table;
         int expect_parity_index;
         is_report = current_valid && source_e'(expected_source_at[cycle]) == SOURCE_REPORT;
@@ -466,11 +473,20 @@ module tb_ptg_sequencer;
             && (current.exposure_bad || current.position_bad)) begin
           unknown_state_bad++;
         end
-        expect_unknown = is_report && !current.invalid && current.unknown && !bad;
+        expect_unknown   = is_report && !current.invalid && current.unknown && !bad;
+        expect_extracted = is_report && !current.invalid;
+        expect_invalid   = is_report && (current.invalid || bad);
+        check(report_event.extracted === expect_extracted, $sformatf(
+              "report_event.extracted %0d, expected %0d", report_event.extracted, expect_extracted
+              ));
+        if (expect_extracted) begin
+          check(report_event.kind === current.kind, $sformatf(
+                "report_event.kind %0d, expected %0d", report_event.kind, current.kind));
+        end
         check(report_event.unknown === expect_unknown, $sformatf(
               "report_event.unknown %0d, expected %0d", report_event.unknown, expect_unknown));
-        check(report_event.invalid === bad, $sformatf(
-              "report_event.invalid %0d, expected %0d", report_event.invalid, bad));
+        check(report_event.invalid === expect_invalid, $sformatf(
+              "report_event.invalid %0d, expected %0d", report_event.invalid, expect_invalid));
         check(report_parity.event_valid === bad, $sformatf(
               "report parity event %0d, expected %0d", report_parity.event_valid, bad));
         check(kill_raise.raise === bad, $sformatf(

@@ -17,6 +17,7 @@ module tb_ptg_throttle_merge;
     logic                        book_bad;
     table_e                      book_table;
     int                          book_index;
+    logic [2:0]                  kind;
     logic                        invalid;
     logic                        unknown;
     logic [ACCOUNT_ID_WIDTH-1:0] account;
@@ -120,6 +121,7 @@ module tb_ptg_throttle_merge;
     op.book_bad = percent(10);
     op.book_table = percent(50) ? TABLE_ORDER_STORE : TABLE_BOOK_INDEX;
     op.book_index = $urandom_range(65535, 0);
+    op.kind = 3'($urandom_range(NUM_REPORT_KINDS - 1, 0));
     op.invalid = source == SOURCE_REPORT && percent(10);
     op.unknown = source == SOURCE_REPORT && percent(20);
     op.account = ACCOUNT_ID_WIDTH'($urandom);
@@ -281,15 +283,17 @@ module tb_ptg_throttle_merge;
           order_event_due   = event_valid;
           order_event_table = table_id;
           order_event_index = index;
-          if (report_event.unknown || report_event.invalid || report_parity.event_valid
-              || kill_raise.raise) begin
+          if (report_event.extracted || report_event.unknown || report_event.invalid
+              || report_parity.event_valid || kill_raise.raise) begin
             fail("report event for an order");
           end
         end else begin
           expect_report(op, apply, bad, unknown_event, table_id, index);
           if (commit.apply != apply)
             fail($sformatf("report apply %0b, expected %0b", commit.apply, apply));
-          if (report_event.invalid != bad || report_event.unknown != unknown_event) begin
+          if (report_event.extracted == op.invalid || report_event.invalid != (op.invalid || bad)
+              || report_event.unknown != unknown_event
+              || (!op.invalid && report_event.kind != op.kind)) begin
             fail("report counter strobes wrong");
           end
           if (report_parity.event_valid != bad || kill_raise.raise != bad) begin
@@ -377,6 +381,7 @@ module tb_ptg_throttle_merge;
       book_result.parity_error <= op.book_bad;
       book_result.parity_table <= op.book_table;
       book_result.parity_index <= TABLE_INDEX_WIDTH'(op.book_index);
+      book_result.kind <= op.kind;
       book_result.invalid <= op.invalid;
       book_result.unknown <= op.unknown;
       book_result.account <= op.account;
