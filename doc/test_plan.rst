@@ -509,3 +509,9 @@ of the Design Review.
    * - 3,000 kill writes with ``MASS_CANCEL``, most of them for accounts, some accounts more than once and three for sessions, back to back during a global pass over 3,000 orders at default sizes. Every write answers ``OKAY``, ``KILL_STATUS`` then shows a pass active and passes pending, and the session and account passes follow the global one in the specified order, every cancel equal to the model
      - Kill and mass cancel
      - ``gate_cancel_requests``
+   * - A new ack, fills, a cancel reject, a replace ack, a replace reject and a cancel confirm of a released order, an order reject, fills of quantity 0 and of a template without ``QUANTITY``, and cancel rejects of keys the book does not hold, each sent alone without order traffic while the counter it changes is read every other cycle. No read accepted up to the report's commit cycle r_sched + T_R shows it counted, a read accepted in that cycle is always among them, and a read within 100 cycles of the latest commit cycle the rule allows shows it counted once
+     - Reports; State and commit order; Host interface
+     - ``gate_report_count_timing``
+   * - After a reset with no traffic and no table access, ``s_order_tready``, ``s_report_tready`` and ``s_ref_ready`` are low through the init sweep, rise in the same cycle and stay high. Every ``STATUS`` read, one every other cycle from two phases in two resets, shows ``INIT_DONE`` equal to each ready of the cycle in which the read is accepted, and one of them is accepted in the cycle of the rise
+     - Reference prices; Control, Reset and init
+     - ``gate_ref_ready_init``

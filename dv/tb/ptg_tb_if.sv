@@ -15,6 +15,12 @@ interface ptg_tb_if (
   logic write_presented;
   logic read_presented;
 
+  // stream readies and the report's last transfer
+  logic order_ready;
+  logic report_ready;
+  logic ref_ready;
+  logic report_end;
+
   // reset cycles whose outputs were checked
   longint reset_checked = 0;
   longint reset_entry = -1;

@@ -300,6 +300,7 @@ module tb_ptg_gate
   ptg_state_tests tests;
   ptg_throttle_tests throttle_tests;
   ptg_mix_test_pkg::ptg_mix_tests mix_tests;
+  ptg_port_test_pkg::ptg_port_tests port_tests;
   ptg_cancel_test_pkg::ptg_cancel_monitor cancel_monitor;
 
   // every port sample of a cycle goes to the scoreboard half a cycle later, in a fixed order
@@ -374,6 +375,12 @@ module tb_ptg_gate
   assign tb_if.write_presented = s_axil_awvalid && s_axil_wvalid;
   assign tb_if.read_presented = s_axil_arvalid;
 
+  // readies and report ends for the port tests
+  assign tb_if.order_ready = s_order_tready;
+  assign tb_if.report_ready = s_report_tready;
+  assign tb_if.ref_ready = s_ref_ready;
+  assign tb_if.report_end = s_report_tvalid && s_report_tready && s_report_tlast;
+
   // every ready and valid output and irq low in every reset cycle, the first one included
   bit reset_previous = 1'b0;
   always @(posedge clk) begin
@@ -445,6 +452,9 @@ module tb_ptg_gate
     end else if (ptg_mix_test_pkg::ptg_mix_tests::owns(test_name)) begin
       mix_tests = new(tb_if, model, sb, seed);
       tests = mix_tests;
+    end else if (ptg_port_test_pkg::ptg_port_tests::owns(test_name)) begin
+      port_tests = new(tb_if, model, sb, seed);
+      tests = port_tests;
     end else if (ptg_cancel_test_pkg::owns(test_name)) begin
       tests = ptg_cancel_test_pkg::create_tests(tb_if, model, sb, seed, cancel_monitor);
     end else begin
