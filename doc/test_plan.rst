@@ -503,6 +503,9 @@ of the Design Review.
    * - Reset and the init sweep empty every session and account bucket and ratio window. The first order after reset is released on empty buckets and the second is rejected with ``SESSION_THROTTLE``, as before the reset, and tables 10 and 11 are read back after the sweep
      - Throttles; Control, Reset and init
      - ``gate_throttle_reset``
+   * - A power-up reset of one edge (``gate_short_reset``) or two (``gate_short_reset_2``) from random flop and RAM contents, the init sweep and random traffic, then resets of one and two edges in traffic with bank 1 active and a few cycles after a ``COMMIT`` that switched to bank 1. After each reset a register write and read, an order, a report and a price update are presented in the first cycle, and every reset lasts exactly its edges. No bound checker may fire
+     - Control, Reset and init
+     - ``gate_short_reset``, ``gate_short_reset_2``
    * - In-scope orders at every c0 from w - 26 to w + 6 around a kill write with ``MASS_CANCEL``, for session, account and global scope. Orders from w + 4 are rejected with ``KILLED``, every released one gets exactly one cancel that leaves after it, the pass starts no earlier than w + 36 and after every message with c0 <= w + 3 has left, and a cancel and a report of the killed scope still pass
      - Kill and mass cancel
      - ``gate_cancel_window``

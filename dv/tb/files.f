@@ -11,6 +11,7 @@ dv/tb/ptg_state_test_pkg.sv
 dv/tb/ptg_throttle_test_pkg.sv
 dv/tb/ptg_mix_test_pkg.sv
 dv/tb/ptg_cancel_test_pkg.sv
+dv/tb/ptg_reset_test_pkg.sv
 dv/tb/ptg_stream_driver.sv
 dv/tb/ptg_stream_sink.sv
 dv/tb/ptg_stream_monitor.sv

@@ -1327,15 +1327,16 @@ package ptg_test_pkg;
                                  presented_name, reset_cycle, other.accept));
     endtask
 
-    // register access in the first cycle after reset, then init and the first traffic
-    task leave_reset();
+    // register access in the first cycle after reset, then init and the first traffic; rst_n
+    // stays low for hold_edges more edges and the release edge, or a drawn number if negative
+    task leave_reset(input int hold_edges = -1);
       bit [31:0] data;
       bit [1:0] write_response;
       bit [1:0] read_response;
       longint accept;
       ptg_stimulus first;
       ptg_stimulus first_report;
-      repeat (rng.range(1, 18)) @(posedge vif.clk);
+      repeat (hold_edges < 0 ? rng.range(1, 18) : hold_edges) @(posedge vif.clk);
 
       first = new(5);
       for (int i = 0; i < 48; i++) first.bytes.push_back(8'(rng.next()));
@@ -1682,9 +1683,13 @@ package ptg_test_pkg;
     endtask
 
     task run(input string name);
+      int reset_edges = 9;
       running = 1'b1;
       if (cases_dir == "") find_cases();
-      reset_dut(8);
+
+      // rst_n is low from time zero, so the first edge is already a reset edge
+      void'($value$plusargs("RESET_EDGES=%d", reset_edges));
+      reset_dut(reset_edges - 1);
       wait_init();
       check_identity();
       check_registers();

@@ -300,6 +300,7 @@ module tb_ptg_gate
   ptg_state_tests tests;
   ptg_throttle_tests throttle_tests;
   ptg_mix_test_pkg::ptg_mix_tests mix_tests;
+  ptg_reset_test_pkg::ptg_reset_tests reset_tests;
   ptg_cancel_test_pkg::ptg_cancel_monitor cancel_monitor;
 
   // every port sample of a cycle goes to the scoreboard half a cycle later, in a fixed order
@@ -447,6 +448,9 @@ module tb_ptg_gate
       tests = mix_tests;
     end else if (ptg_cancel_test_pkg::owns(test_name)) begin
       tests = ptg_cancel_test_pkg::create_tests(tb_if, model, sb, seed, cancel_monitor);
+    end else if (ptg_reset_test_pkg::ptg_reset_tests::owns(test_name)) begin
+      reset_tests = new(tb_if, model, sb, seed);
+      tests = reset_tests;
     end else begin
       tests = new(tb_if, model, sb, seed);
     end
