@@ -1,3 +1,4 @@
+rtl/chk/ptg_reset_age.sv
 rtl/chk/ptg_audit_chk.sv
 rtl/chk/ptg_axil_chk.sv
 rtl/chk/ptg_book_chk.sv

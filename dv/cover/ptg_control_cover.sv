@@ -11,6 +11,11 @@ module ptg_control_cover (
     input logic [2:0] parity_events
 );
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(1)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   write_held_by_shadow :
   cover property (@(posedge clk) disable iff (!rst_n) table_busy && shadow_hold);
 
@@ -31,7 +36,7 @@ module ptg_control_cover (
   cover property (@(posedge clk) disable iff (!rst_n) parity_events >= 3'd2);
 
   init_done :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(ports_ready));
+  cover property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 && $rose(ports_ready));
 
 endmodule
 

@@ -15,6 +15,11 @@ module ptg_extract_cover
     input logic                            irq
 );
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(1)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   covergroup extract_cg @(posedge clk);
     layout: coverpoint layout iff (rst_n && key_valid && matched) {
       bins layout[] = {[0:3]};
@@ -41,7 +46,7 @@ module ptg_extract_cover
   cover property (@(posedge clk) disable iff (!rst_n) price_valid && price_saturated);
 
   interrupt_raised :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+  cover property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 && $rose(irq));
 
 endmodule
 

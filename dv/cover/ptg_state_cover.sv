@@ -83,6 +83,11 @@ module ptg_state_cover
   kill_cg   kill_group = new;
   parity_cg parity_group = new;
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(2)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   // report outcomes
   report_invalid_seen :
   cover property (@(posedge clk) disable iff (!rst_n) report_strobe && report_invalid);
@@ -115,11 +120,12 @@ module ptg_state_cover
 
   // first beats in the last cycle of the old bank and the first of the new one
   bank_last_before :
-  cover property (@(posedge clk) disable iff (!rst_n) order_start && $changed(active_bank));
+  cover property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 && order_start && $changed(active_bank));
 
   bank_first_after :
   cover property (@(posedge clk) disable iff (!rst_n)
-      order_start && $past(active_bank, 2) != $past(active_bank));
+      reset_age >= 2 && order_start && $past(active_bank, 2) != $past(active_bank));
 
   // throttles
   session_throttle_fail :

@@ -72,6 +72,11 @@ module ptg_audit_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({cancel_valid, cancel_ready}));
 
   if (ENABLE) begin : g_audit
+    // cycles since reset
+    int reset_age;
+
+    ptg_reset_age #(.LIMIT(1)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
     // record format
     keep_full :
     assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> m_tkeep == '1);
@@ -107,9 +112,7 @@ module ptg_audit_chk
     assert property (@(posedge clk) disable iff (!rst_n) records + in_flight <= DEPTH);
 
     credit_follows_occupancy :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        rst_n
-    ) |-> audit_ok == ($past(
+    assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 |-> audit_ok == ($past(
         DEPTH - records
     ) > $past(
         in_flight + (recent > 0 || cancel_valid ? RESERVE : 0)

@@ -42,12 +42,17 @@ module ptg_axil_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid |-> s_axil_awready);
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(1)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   // write response
   response_follows_write :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready |=> s_axil_bvalid);
 
   response_has_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 && $rose(
       s_axil_bvalid
   ) |-> $past(
       s_axil_awready
@@ -76,7 +81,7 @@ module ptg_axil_chk (
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready |=> s_axil_rvalid);
 
   data_has_read :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 && $rose(
       s_axil_rvalid
   ) |-> $past(
       s_axil_arready

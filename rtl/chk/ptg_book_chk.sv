@@ -48,6 +48,11 @@ module ptg_book_chk (
     end
   end
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(1)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   default clocking @(posedge clk);
   endclocking
 
@@ -87,7 +92,7 @@ module ptg_book_chk (
   assert property (ack |-> request);
 
   access_completes :
-  assert property ($rose(request) |-> ##[1:HostLimit] ack);
+  assert property (reset_age >= 1 && $rose(request) |-> ##[1:HostLimit] ack);
 
   init_finishes :
   assert property (init_running |-> init_cycles < InitCountWidth'(unsigned'(InitLimit)));

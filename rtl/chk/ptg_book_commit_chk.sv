@@ -14,6 +14,11 @@ module ptg_book_commit_chk (
     input logic candidate_entry_write
 );
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(2)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   default clocking @(posedge clk);
   endclocking
 
@@ -27,16 +32,16 @@ module ptg_book_commit_chk (
   assert property (c0 |-> ##2 apply_valid);
 
   apply_has_c0 :
-  assert property (apply_valid |-> $past(c0, 2));
+  assert property (reset_age >= 2 && apply_valid |-> $past(c0, 2));
 
   stage_follows_c0 :
-  assert property (c1_valid == $past(c0));
+  assert property (reset_age >= 1 |-> c1_valid == $past(c0));
 
   book_in_c1 :
-  assert property (book_valid == $past(c0));
+  assert property (reset_age >= 1 |-> book_valid == $past(c0));
 
   result_in_c0_plus_2 :
-  assert property (result_valid == $past(c0, 2));
+  assert property (reset_age >= 2 |-> result_valid == $past(c0, 2));
 
   // candidates
   one_list_change :

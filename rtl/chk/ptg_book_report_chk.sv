@@ -16,6 +16,11 @@ module ptg_book_report_chk #(
 
   localparam logic [CountWidth-1:0] QueueFull = CountWidth'(QUEUE_DEPTH);
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(1)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   default clocking @(posedge clk);
   endclocking
 
@@ -43,7 +48,7 @@ module ptg_book_report_chk #(
   assert property (push |=> prefetch_valid);
 
   prefetch_has_push :
-  assert property (prefetch_valid |-> $past(push));
+  assert property (reset_age >= 1 && prefetch_valid |-> $past(push));
 
 endmodule
 

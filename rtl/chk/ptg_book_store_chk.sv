@@ -25,6 +25,11 @@ module ptg_book_store_chk #(
   localparam int DrainLimit = 8;
   localparam int HostLimit = 16;
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(4)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   default clocking @(posedge clk);
   endclocking
 
@@ -68,7 +73,7 @@ module ptg_book_store_chk #(
   assert property (walk_issue |-> ##4 walk_valid);
 
   walk_answer_of_read :
-  assert property (walk_valid |-> $past(walk_issue, 4));
+  assert property (reset_age >= 4 && walk_valid |-> $past(walk_issue, 4));
 
   // init
   done_held :

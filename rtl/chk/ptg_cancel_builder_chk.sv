@@ -46,11 +46,15 @@ module ptg_cancel_builder_chk
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !visit_ready);
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(CANCEL_LAYOUT_LATENCY)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   // layout read answered exactly on time
   layout_answer_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, CANCEL_LAYOUT_LATENCY
-  ) |-> layout_response == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= CANCEL_LAYOUT_LATENCY |-> layout_response == $past(
       layout_request, CANCEL_LAYOUT_LATENCY
   ));
 

@@ -53,6 +53,7 @@ module ptg_cancel_gen_chk
   ));
 
   // a global walk takes the sessions in ascending order
+  int                       reset_age;
   logic [SESSION_WIDTH-1:0] previous_session;
   logic                     previous_walking;
 
@@ -61,8 +62,10 @@ module ptg_cancel_gen_chk
     previous_walking <= walking;
   end
 
+  ptg_reset_age #(.LIMIT(1)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   sessions_ascend :
-  assert property (@(posedge clk) disable iff (!rst_n) walking && previous_walking
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 && walking && previous_walking
       && walk_session != previous_session |-> walk_session > previous_session);
 
   answer_while_waiting :

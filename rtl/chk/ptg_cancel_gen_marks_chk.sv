@@ -14,6 +14,11 @@ module ptg_cancel_gen_marks_chk (
     input logic parity_word_changes
 );
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(1)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   no_mark_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) mark |-> mark_space);
 
@@ -28,7 +33,7 @@ module ptg_cancel_gen_marks_chk (
 
   // a word with bad parity never reads as unmarked
   bad_word_all_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) scan_answer && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 && scan_answer && $past(
       read_error
   ) |-> scan_marked);
 

@@ -18,18 +18,27 @@ module ptg_cancel_layout_read_chk
     input logic                     template_copies_equal
 );
 
+  localparam int AgeLimit = CANCEL_LAYOUT_LATENCY > 2 ? CANCEL_LAYOUT_LATENCY : 2;
+
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(AgeLimit)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   // answer timing
   answer_in_three :
   assert property (@(posedge clk) disable iff (!rst_n)
       request |-> ##CANCEL_LAYOUT_LATENCY response);
 
   answer_has_request :
-  assert property (@(posedge clk) disable iff (!rst_n) response |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= CANCEL_LAYOUT_LATENCY && response |-> $past(
       request, CANCEL_LAYOUT_LATENCY
   ));
 
   event_after_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) parity_event |-> $past(response));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 && parity_event |-> $past(response));
 
   // one row per read, the same in every select copy
   one_session_row :
@@ -42,10 +51,11 @@ module ptg_cancel_layout_read_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(template_select));
 
   session_row_read :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(request) |-> $onehot(session_select));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 && $past(request) |-> $onehot(session_select));
 
   image_and_template_rows_read :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 2 && $past(
       request, 2
   ) |-> $onehot(
       image_select

@@ -23,14 +23,15 @@ module ptg_checks_chk
   localparam int DoneDelay = C_STATIC - C_KEYS;
   localparam int CheckDelay = C_COMMIT - C_KEYS;
 
-  // rst_n and key_valid at the last few edges
-  logic [CheckDelay-1:0] reset_history;
+  // key_valid at the last few edges
   logic [CheckDelay-1:0] key_history;
 
-  always_ff @(posedge clk) begin
-    reset_history <= {reset_history[CheckDelay-2:0], rst_n};
-    key_history   <= {key_history[CheckDelay-2:0], key_valid};
-  end
+  always_ff @(posedge clk) key_history <= {key_history[CheckDelay-2:0], key_valid};
+
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(CheckDelay)) u_reset_age (.clk, .rst_n, .age(reset_age));
 
   // check timing
   check_follows_key :
@@ -38,7 +39,7 @@ module ptg_checks_chk
 
   check_has_key :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_valid |-> &reset_history && key_history[CheckDelay-1]);
+      check_valid |-> reset_age >= CheckDelay && key_history[CheckDelay-1]);
 
   // input strobes line up with the keys
   config_follows_key :
@@ -52,7 +53,7 @@ module ptg_checks_chk
 
   done_has_key :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_done |-> &reset_history[DoneDelay-1:0] && key_history[DoneDelay-1]);
+      frame_done |-> reset_age >= DoneDelay && key_history[DoneDelay-1]);
 
   // both products finish in c24
   products_together :

@@ -39,19 +39,20 @@ module ptg_control_chk
   assert property (@(posedge clk) disable iff (!rst_n) banked_write |-> !shadow_hold);
 
   // init
-  // rst_n history, so that the start pulse can be placed against the end of reset
-  logic [1:0] reset_history;
+  // cycles since reset, saturating at 2 so that an age of 1 is exact
+  int reset_age;
 
-  always_ff @(posedge clk) reset_history <= {reset_history[0], rst_n};
+  ptg_reset_age #(.LIMIT(2)) u_reset_age (.clk, .rst_n, .age(reset_age));
 
   init_start_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) init_start |-> reset_history == 2'b01);
+  assert property (@(posedge clk) disable iff (!rst_n) init_start |-> reset_age == 1);
 
   init_start_once :
-  assert property (@(posedge clk) disable iff (!rst_n) reset_history == 2'b01 |-> init_start);
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age == 1 |-> init_start);
 
   ready_after_init_done :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(ports_ready) |-> $past(init_done));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 && $rose(ports_ready) |-> $past(init_done));
 
   ready_stays :
   assert property (@(posedge clk) disable iff (!rst_n) ports_ready |=> ports_ready);
@@ -100,7 +101,8 @@ module ptg_control_chk
 
   // flop tables are selected in the cycle after execute only
   flop_select_after_execute :
-  assert property (@(posedge clk) disable iff (!rst_n) flop_select |-> $past(flop_execute));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 && flop_select |-> $past(flop_execute));
 
   irq_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !irq);

@@ -6,12 +6,18 @@ module ptg_counters_chk (
     input logic clear_copy_any
 );
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(1)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   // clear copies
   clear_reaches_every_counter :
   assert property (@(posedge clk) disable iff (!rst_n) counter_clear |=> clear_copy_all);
 
   clear_copy_from_write :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_copy_any |-> $past(counter_clear));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 && clear_copy_any |-> $past(counter_clear));
 
 endmodule
 

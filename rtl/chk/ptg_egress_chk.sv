@@ -46,10 +46,10 @@ module ptg_egress_chk
   // beats already held when the fifo stops being empty, and one more message
   localparam int FIFO_BOUND = HOLD_CYCLES + MAX_MSG_BEATS;
 
-  // rst_n at the last edges
-  logic [VERDICT_TO_SOP-1:0] reset_history;
+  // cycles since reset
+  int reset_age;
 
-  always_ff @(posedge clk) reset_history <= {reset_history[VERDICT_TO_SOP-2:0], rst_n};
+  ptg_reset_age #(.LIMIT(VERDICT_TO_SOP)) u_reset_age (.clk, .rst_n, .age(reset_age));
 
   // stream handshake
   valid_low_in_reset :
@@ -77,7 +77,7 @@ module ptg_egress_chk
   // verdicts line up with held messages
   first_beat_has_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held_valid && held_sop |-> &reset_history && $past(
+      held_valid && held_sop |-> reset_age >= VERDICT_TO_SOP && $past(
       verdict_valid, VERDICT_TO_SOP
   ));
 

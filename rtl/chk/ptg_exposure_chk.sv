@@ -19,10 +19,14 @@ module ptg_exposure_chk #(
 
   localparam int ConfigDelay = C_CONFIG - C_KEYS;
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(ConfigDelay)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   config_has_keys :
-  assert property (@(posedge clk) disable iff (!rst_n) config_valid |-> $past(
-      key_valid, ConfigDelay
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= ConfigDelay && config_valid
+      |-> $past(key_valid, ConfigDelay));
 
   // an effective report changes the account and side that were prefetched for it
   report_matches_prefetch :

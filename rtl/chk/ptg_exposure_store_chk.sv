@@ -101,6 +101,11 @@ module ptg_exposure_store_chk #(
     end
   end
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(2)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   // control known
   controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -115,7 +120,8 @@ module ptg_exposure_store_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) c0 |-> ##2 apply_valid);
 
   apply_has_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) apply_valid |-> $past(c0, 2));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 2 && apply_valid |-> $past(c0, 2));
 
   apply_known :
   assert property (@(posedge clk) disable iff (!rst_n) apply_valid |-> !$isunknown(apply));
@@ -208,12 +214,13 @@ module ptg_exposure_store_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ack |=> !ack);
 
   access_completes :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 && $rose(
       request
   ) |-> ##[1:HostAccessLimit] ack);
 
   host_read_after_settle :
-  assert property (@(posedge clk) disable iff (!rst_n) host_issue |-> request && !write && $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 2 && host_issue |-> request && !write && $past(
       request
   ) && $past(
       request, 2
@@ -239,7 +246,7 @@ module ptg_exposure_store_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) sweep_active |-> sweep_cycles < DEPTH);
 
   sweep_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 && $fell(
       sweep_active
   ) && !init_start |-> init_done && sweep_cycles == DEPTH);
 

@@ -25,20 +25,24 @@ module ptg_extractor_chk
   localparam int KeysToPrice = C_PRICE - C_KEYS;
   localparam int SelectToKeys = 3;
   localparam int Depth = ORDER_SIDE ? StartToKeys : DoneToKeys;
+  localparam int AgeLimit = Depth > SelectToKeys ? Depth : SelectToKeys;
 
-  // the strobe that starts a message, and rst_n, at the last edges
+  // the strobe that starts a message, and the template select, at the last edges
   logic launch;
   logic [Depth-1:0] launch_history;
-  logic [Depth-1:0] reset_history;
   logic [SelectToKeys-1:0] select_history;
 
   assign launch = ORDER_SIDE ? frame_start : frame_done;
 
   always_ff @(posedge clk) begin
     launch_history <= {launch_history[Depth-2:0], launch};
-    reset_history  <= {reset_history[Depth-2:0], rst_n};
     select_history <= {select_history[SelectToKeys-2:0], |match_select};
   end
+
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(AgeLimit)) u_reset_age (.clk, .rst_n, .age(reset_age));
 
   // strobes
   strobes_known :
@@ -53,7 +57,7 @@ module ptg_extractor_chk
 
   keys_have_launch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      key_valid |-> &reset_history && launch_history[Depth-1]);
+      key_valid |-> reset_age >= Depth && launch_history[Depth-1]);
 
   // price
   price_follows_keys :
@@ -61,14 +65,14 @@ module ptg_extractor_chk
 
   price_has_keys :
   assert property (@(posedge clk) disable iff (!rst_n)
-      price_valid |-> &reset_history[KeysToPrice-1:0] && $past(
+      price_valid |-> reset_age >= KeysToPrice && $past(
       key_valid, KeysToPrice
   ));
 
   // template choice
   matched_has_template :
   assert property (@(posedge clk) disable iff (!rst_n)
-      key_valid |-> matched == select_history[SelectToKeys-1]);
+      reset_age >= SelectToKeys && key_valid |-> matched == select_history[SelectToKeys-1]);
 
   // the first beat of a message comes with its start
   sop_with_start :

@@ -27,6 +27,11 @@ module ptg_extractor_match_chk
     return address < WINDOW_BYTES ? bytes[8*address+:8] : 8'd0;
   endfunction
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(1)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   // type fields against a plain byte select at the offset of the cycle before
   logic [5:0] entry_offset_q[NUM_TEMPLATES];
   logic [NUM_TEMPLATES-1:0] type_field_ok;
@@ -49,7 +54,8 @@ module ptg_extractor_match_chk
   end
 
   type_field_from_window :
-  assert property (@(posedge clk) disable iff (!rst_n) probe_valid |-> &type_field_ok);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 && probe_valid |-> &type_field_ok);
 
   // replicated hits and load enables
   logic hit_copies_same;
@@ -96,7 +102,7 @@ module ptg_extractor_match_chk
 
   pick_holds_selection :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_valid |-> {pick_parity, pick_template} == $past(
+      reset_age >= 1 && pick_valid |-> {pick_parity, pick_template} == $past(
       select_bits
   ) && pick_index == $past(
       select_index

@@ -24,6 +24,11 @@ module ptg_fifo_chk #(
   assign pop_accepted = pop && !empty;
   assign next_count = count + COUNT_WIDTH'(push_accepted) - COUNT_WIDTH'(pop_accepted);
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(1)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   // handshake
   controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push, pop}));
@@ -49,7 +54,8 @@ module ptg_fifo_chk #(
       empty == (count == '0) && full == (count == FULL_COUNT));
 
   count_follows_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> count == $past(next_count));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 |-> count == $past(next_count));
 
   // entries in push order, kept apart from the fifo's own storage
   logic [WIDTH-1:0] expected     [DEPTH];

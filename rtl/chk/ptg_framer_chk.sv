@@ -29,8 +29,6 @@ module ptg_framer_chk
 );
 
   localparam int DoneDelay = C_STATIC - 1;
-  localparam int AgeWidth = $clog2(DoneDelay + 1);
-  localparam logic [AgeWidth-1:0] AgeLimit = AgeWidth'(DoneDelay);
   localparam logic [BEAT_INDEX_WIDTH-1:0] BeatLimit = BEAT_INDEX_WIDTH'(MAX_MSG_BEATS);
   localparam logic [BYTE_COUNT_WIDTH-1:0] ByteLimit = BYTE_COUNT_WIDTH'(MAX_MSG_BYTES);
 
@@ -51,16 +49,10 @@ module ptg_framer_chk
     end
   end
 
-  // cycles since reset, saturating at the done delay
-  logic [AgeWidth-1:0] reset_age;
+  // cycles since reset
+  int reset_age;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_age <= '0;
-    end else if (reset_age != AgeLimit) begin
-      reset_age <= reset_age + 1'b1;
-    end
-  end
+  ptg_reset_age #(.LIMIT(DoneDelay)) u_reset_age (.clk, .rst_n, .age(reset_age));
 
   // flow control
   ready_held_in_message :
@@ -76,7 +68,7 @@ module ptg_framer_chk
 
   // beat stream
   beat_follows_transfer :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> reset_age != '0 && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> reset_age >= 1 && $past(
       transfer
   ));
 
@@ -89,7 +81,7 @@ module ptg_framer_chk
   assert property (@(posedge clk) disable iff (!rst_n) first_beat |=> start);
 
   start_has_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> reset_age != '0 && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> reset_age >= 1 && $past(
       first_beat
   ));
 
@@ -105,7 +97,7 @@ module ptg_framer_chk
     // the 23-cycle $past is the delay under check, so its cost in simulation is accepted
     /* verilator lint_off TICKCOUNT */
     done_has_start :
-    assert property (@(posedge clk) disable iff (!rst_n) done |-> reset_age == AgeLimit && $past(
+    assert property (@(posedge clk) disable iff (!rst_n) done |-> reset_age >= DoneDelay && $past(
         start, DoneDelay
     ));
     /* verilator lint_on TICKCOUNT */

@@ -20,22 +20,11 @@ module ptg_hold_line_chk
 );
 
   localparam int Delay = HOLD_CYCLES - 1;
-  localparam int AgeWidth = $clog2(Delay + 1);
-  localparam logic [AgeWidth-1:0] AgeLimit = AgeWidth'(Delay);
 
-  // cycles since reset, saturating at the delay
-  logic [AgeWidth-1:0] reset_age;
-  logic                history_clean;
+  // cycles since reset
+  int reset_age;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_age <= '0;
-    end else if (!history_clean) begin
-      reset_age <= reset_age + 1'b1;
-    end
-  end
-
-  assign history_clean = reset_age == AgeLimit;
+  ptg_reset_age #(.LIMIT(Delay)) u_reset_age (.clk, .rst_n, .age(reset_age));
 
   // delay
   // the 31-cycle $past is the delay under check, so its cost in simulation is accepted
@@ -44,14 +33,14 @@ module ptg_hold_line_chk
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##Delay out_valid);
 
   valid_has_source :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> history_clean && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> reset_age >= Delay && $past(
       in_valid, Delay
   ));
 
   fields_delayed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> {out_sop, out_last, out_data, out_keep, out_index, out_session}
-          == $past(
+      reset_age >= Delay && out_valid
+      |-> {out_sop, out_last, out_data, out_keep, out_index, out_session} == $past(
       {in_sop, in_last, in_data, in_keep, in_index, in_session}, Delay
   ));
   /* verilator lint_on TICKCOUNT */

@@ -30,10 +30,7 @@ module ptg_kill_chk
   // cycles since reset, saturating beyond the pipeline delay
   int reset_age;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) reset_age <= 0;
-    else if (reset_age <= PipelineDelay) reset_age <= reset_age + 1;
-  end
+  ptg_reset_age #(.LIMIT(PipelineDelay + 1)) u_reset_age (.clk, .rst_n, .age(reset_age));
 
   // views change only a fixed time after a write or a raise
   register_view_timing :

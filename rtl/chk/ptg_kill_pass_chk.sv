@@ -27,10 +27,7 @@ module ptg_kill_pass_chk
   // cycles since reset, saturating beyond the choice lead
   int reset_age;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) reset_age <= 0;
-    else if (reset_age <= AccountChoiceLead) reset_age <= reset_age + 1;
-  end
+  ptg_reset_age #(.LIMIT(AccountChoiceLead + 1)) u_reset_age (.clk, .rst_n, .age(reset_age));
 
   // pass offers, held until taken
   take_of_offer :

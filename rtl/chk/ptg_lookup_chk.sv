@@ -26,18 +26,19 @@ module ptg_lookup_chk #(
   localparam int ConfigDelay = ptg_pkg::C_CONFIG - ptg_pkg::C_KEYS;
   localparam int AccessLimit = 64;
   localparam int IssueGap = 3;
+  localparam int AgeLimit = ConfigDelay > IssueGap ? ConfigDelay : IssueGap;
 
-  // rst_n at the last few edges
-  logic [ConfigDelay-1:0] reset_history;
+  // cycles since reset
+  int reset_age;
 
-  always_ff @(posedge clk) reset_history <= {reset_history[ConfigDelay-2:0], rst_n};
+  ptg_reset_age #(.LIMIT(AgeLimit)) u_reset_age (.clk, .rst_n, .age(reset_age));
 
   // config timing
   config_follows_key :
   assert property (@(posedge clk) disable iff (!rst_n) key_valid |-> ##ConfigDelay config_valid);
 
   property config_has_key_p;
-    @(posedge clk) disable iff (!rst_n) config_valid |-> &reset_history && $past(
+    @(posedge clk) disable iff (!rst_n) config_valid |-> reset_age >= ConfigDelay && $past(
         key_valid, ConfigDelay
     );
   endproperty
@@ -46,7 +47,7 @@ module ptg_lookup_chk #(
   assert property (config_has_key_p);
 
   order_read_has_key :
-  assert property (@(posedge clk) disable iff (!rst_n) order_read |-> reset_history[0] && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) order_read |-> reset_age >= 1 && $past(
       key_valid
   ));
 
@@ -57,7 +58,8 @@ module ptg_lookup_chk #(
   always_ff @(posedge clk) issue_history <= {issue_history[IssueGap-3:0], order_issue};
 
   order_reads_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) order_issue |-> !(|issue_history));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= IssueGap - 1 && order_issue |-> !(|issue_history));
 
   // reference-price port
   ref_ready_low_on_order_read :
@@ -71,7 +73,7 @@ module ptg_lookup_chk #(
 
   ref_ready_with_ports_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(ports_ready) |-> ref_ready || order_read || host_reference);
+      reset_age >= 1 && $rose(ports_ready) |-> ref_ready || order_read || host_reference);
 
   ref_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |=> !ref_ready);
@@ -127,7 +129,8 @@ module ptg_lookup_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ack |-> request);
 
   access_completes :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(request) |-> ##[1:AccessLimit] ack);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 && $rose(request) |-> ##[1:AccessLimit] ack);
 
 endmodule
 

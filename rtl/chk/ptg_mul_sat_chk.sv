@@ -13,15 +13,14 @@ module ptg_mul_sat_chk #(
 
   localparam logic signed [63:0] ProductMax = 64'sh7fff_ffff_ffff_ffff;
   localparam logic signed [63:0] ProductMin = 64'sh8000_0000_0000_0000;
+  localparam int Latency = 5;
 
-  // rst_n high at each of the last five edges
-  logic [4:0] reset_history;
-  logic       reset_free;
-  logic       product_at_limit;
+  // cycles since reset
+  int reset_age;
 
-  always_ff @(posedge clk) reset_history <= {reset_history[3:0], rst_n};
+  ptg_reset_age #(.LIMIT(Latency)) u_reset_age (.clk, .rst_n, .age(reset_age));
+  logic product_at_limit;
 
-  assign reset_free = &reset_history;
   assign product_at_limit = out_product == ProductMax || out_product == -ProductMax;
 
   default clocking @(posedge clk);
@@ -31,16 +30,16 @@ module ptg_mul_sat_chk #(
 
   // latency
   valid_follows_input :
-  assert property (in_valid |-> ##5 out_valid);
+  assert property (in_valid |-> ##Latency out_valid);
 
   valid_has_input :
-  assert property (out_valid |-> reset_free && $past(in_valid, 5));
+  assert property (out_valid |-> reset_age >= Latency && $past(in_valid, Latency));
 
   valid_low_after_reset :
   assert property (disable iff (1'b0) !rst_n |=> !out_valid);
 
   tag_follows_input :
-  assert property (out_valid |-> out_tag == $past(in_tag, 5));
+  assert property (reset_age >= Latency && out_valid |-> out_tag == $past(in_tag, Latency));
 
   // result range
   product_not_min :

@@ -41,6 +41,11 @@ module ptg_notice_chk
     end
   end
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(1)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   // stream handshake
   valid_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !m_tvalid);
@@ -85,9 +90,7 @@ module ptg_notice_chk
   assert property (@(posedge clk) disable iff (!rst_n) records + in_flight <= DEPTH);
 
   credit_follows_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> notice_ok == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 |-> notice_ok == ($past(
       DEPTH - records
   ) > $past(
       in_flight

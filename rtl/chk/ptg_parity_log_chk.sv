@@ -12,25 +12,30 @@ module ptg_parity_log_chk (
     input logic [31:0] parity_count
 );
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(2)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   // log
   log_held :
   assert property (@(posedge clk) disable iff (!rst_n) log_valid && !log_write |=> log_valid);
 
   log_set_by_event :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(log_valid) |-> $past(first_valid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 && $rose(log_valid) |-> $past(first_valid));
 
   log_cleared_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(log_valid) |-> $past(log_write));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 && $fell(log_valid) |-> $past(log_write));
 
   // every event is counted, and a clear restarts from the events of its cycle
   event_needs_count :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid |-> parity_add != '0);
 
   count_adds_events :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 2 && !$past(
       counter_clear, 2
-  ) && $past(
-      rst_n
   ) |-> parity_count == $past(
       parity_count
   ) + 32'($past(
@@ -38,17 +43,15 @@ module ptg_parity_log_chk (
   )));
 
   count_restarts_on_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 2 && $past(
       counter_clear, 2
-  ) && $past(
-      rst_n
   ) |-> parity_count == 32'($past(
       parity_add
   )));
 
   // injection
   arm_cleared_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 && $fell(
       inject_arm
   ) |-> $past(
       inject_taken || inject_write

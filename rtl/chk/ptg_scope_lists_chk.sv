@@ -38,6 +38,11 @@ module ptg_scope_lists_chk
 
   assign operation = insert || remove;
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(UPDATE_STAGE + 1)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   always_ff @(posedge clk) begin
     if (!rst_n || !request || ack) begin
       host_wait <= 0;
@@ -113,14 +118,16 @@ module ptg_scope_lists_chk
   assign list_event = event_valid && event_table == TABLE_SCOPE_LIST;
 
   event_of_operation :
-  assert property (@(posedge clk) disable iff (!rst_n) list_event |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= UPDATE_STAGE + 1 && list_event |-> $past(
       operation, UPDATE_STAGE + 1
   ) || $past(
       walk_event_pending
   ));
 
   event_of_walker :
-  assert property (@(posedge clk) disable iff (!rst_n) event_valid && !list_event |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 && event_valid && !list_event |-> $past(
       walker_event_held
   ) && (event_table == TABLE_ORDER_STORE || event_table == TABLE_CANCEL_MARKS));
 
@@ -133,7 +140,7 @@ module ptg_scope_lists_chk
   assert property (@(posedge clk) disable iff (!rst_n) untrusted |=> untrusted);
 
   untrusted_by_event :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 && $rose(
       untrusted
   ) |-> event_valid || walk_event_pending);
 

@@ -26,7 +26,7 @@ module ptg_scope_lists_table_chk #(
   logic [POINTER_WIDTH-1:0] tail_entry;
   logic [POINTER_WIDTH-1:0] second_entry;
   logic [COUNT_WIDTH-1:0] live_count;
-  int settled;
+  int reset_age;
 
   assign occupancy = tail - retire_pointer;
   assign queued = tail - issue_pointer;
@@ -36,13 +36,7 @@ module ptg_scope_lists_table_chk #(
   assign live_count = COUNT_WIDTH'($unsigned($countones(entry_live)));
 
   // cycles since reset, until the issue trail holds only values from after it
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settled <= 0;
-    end else if (settled < LATENCY) begin
-      settled <= settled + 1;
-    end
-  end
+  ptg_reset_age #(.LIMIT(LATENCY)) u_reset_age (.clk, .rst_n, .age(reset_age));
 
   // port use
   controls_known :
@@ -98,7 +92,7 @@ module ptg_scope_lists_table_chk #(
 
     retire_trails_issue :
     assert property (@(posedge clk) disable iff (!rst_n)
-        settled >= LATENCY |-> retire_pointer == issue_before);
+        reset_age >= LATENCY |-> retire_pointer == issue_before);
   end
 
 endmodule

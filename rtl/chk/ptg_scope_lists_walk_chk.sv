@@ -28,12 +28,18 @@ module ptg_scope_lists_walk_chk
 
   assign issue = read && ready;
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(4)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   // reads and answers
   answer_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> ##4 answer);
 
   answer_of_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) answer |-> $past(issue, 4));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 4 && answer |-> $past(issue, 4));
 
   error_with_answer :
   assert property (@(posedge clk) disable iff (!rst_n) answer_error |-> answer);

@@ -42,10 +42,7 @@ module ptg_sequencer_chk
   // cycles since reset, saturating beyond the longest delay
   int reset_age;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) reset_age <= 0;
-    else if (reset_age < T_R + 1) reset_age <= reset_age + 1;
-  end
+  ptg_reset_age #(.LIMIT(T_R + 1)) u_reset_age (.clk, .rst_n, .age(reset_age));
 
   // commit spacing and order commits
   commits_apart :
@@ -65,7 +62,8 @@ module ptg_sequencer_chk
   /* verilator lint_on TICKCOUNT */
 
   other_commit_clear_of_orders :
-  assert property (@(posedge clk) disable iff (!rst_n) c0 && source != SOURCE_ORDER |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 && c0 && source != SOURCE_ORDER |-> !$past(
       c0 && source == SOURCE_ORDER
   ) ##1 !(c0 && source == SOURCE_ORDER));
 

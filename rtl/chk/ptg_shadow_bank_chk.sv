@@ -14,9 +14,14 @@ module ptg_shadow_bank_chk
     input logic report_open_tracked
 );
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(HOST_VISIBLE_DELAY)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   // banks
   bank_flips_on_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= HOST_VISIBLE_DELAY && $changed(
       active_bank
   ) |-> $past(
       commit_write, HOST_VISIBLE_DELAY
@@ -49,7 +54,7 @@ module ptg_shadow_bank_chk
       order_hold |-> since_commit <= SHADOW_HOLD_CYCLES);
 
   hold_ends_after_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 && $fell(
       order_hold
   ) |-> since_commit == SHADOW_HOLD_CYCLES + 1);
 
@@ -69,10 +74,11 @@ module ptg_shadow_bank_chk
   end
 
   report_hold_ends_at_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(report_hold) |-> done_history[T_R-2]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 && $fell(report_hold) |-> done_history[T_R-2]);
 
   report_hold_needs_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 && $rose(
       report_hold
   ) |-> since_commit <= HOST_VISIBLE_DELAY + 1);
 

@@ -31,6 +31,11 @@ module ptg_state_result_chk
     end
   end
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(2)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   default clocking @(posedge clk);
   endclocking
 
@@ -54,7 +59,7 @@ module ptg_state_result_chk
   assert property (c0 |-> ##2 result_valid && result_source == $past(source, 2));
 
   result_has_commit :
-  assert property (result_valid |-> $past(c0, 2));
+  assert property (reset_age >= 2 && result_valid |-> $past(c0, 2));
 
   result_fail_own :
   assert property (result_valid |-> (result_fail & ~OWN_FAILS) == '0

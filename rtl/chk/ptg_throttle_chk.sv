@@ -54,6 +54,11 @@ module ptg_throttle_chk #(
       | (reason_vector_t'(1) << int'(REASON_ACCOUNT_THROTTLE))
       | (reason_vector_t'(1) << int'(REASON_RATIO));
 
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(3)) u_reset_age (.clk, .rst_n, .age(reset_age));
+
   // control known
   controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -153,7 +158,8 @@ module ptg_throttle_chk #(
       session_write_now && order_pop |-> session_write_apply);
 
   session_candidate_after_c1 :
-  assert property (@(posedge clk) disable iff (!rst_n) session_candidate_write |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 && session_candidate_write |-> $past(
       c1_valid
   ) && ($past(
       c1_session_used
@@ -177,7 +183,8 @@ module ptg_throttle_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) c0 |-> ##2 result_valid);
 
   result_has_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> $past(c0, 2));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 2 && result_valid |-> $past(c0, 2));
 
   result_source_follows :
   assert property (@(posedge clk) disable iff (!rst_n) c0 |-> ##2 result_source == $past(
@@ -210,7 +217,7 @@ module ptg_throttle_chk #(
 
   // a host write is acknowledged three cycles after its own commit
   write_ack_after_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) ack && write |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 3 && ack && write |-> $past(
       c0 && source == SOURCE_HOST && host_table == table_id, 3
   ) && $past(
       apply, 1
@@ -235,7 +242,7 @@ module ptg_throttle_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(session_ack && account_ack));
 
   access_completes :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 && $rose(
       request
   ) |-> ##[1:HostAccessLimit] ack);
 

@@ -27,13 +27,11 @@ module ptg_verdict_chk
 
   localparam int LATENCY = C_VERDICT - C_COMMIT;
 
-  // rst_n and the fail vector at the last edges
-  logic           [LATENCY-1:0] reset_history;
-  reason_vector_t               fail_history  [LATENCY];
-  reason_vector_t               verdict_fail;
+  // the fail vector at the last edges
+  reason_vector_t fail_history[LATENCY];
+  reason_vector_t verdict_fail;
 
   always_ff @(posedge clk) begin
-    reset_history   <= {reset_history[LATENCY-2:0], rst_n};
     fail_history[0] <= check_fail;
     for (int stage = 1; stage < LATENCY; stage++) begin
       fail_history[stage] <= fail_history[stage-1];
@@ -42,6 +40,11 @@ module ptg_verdict_chk
 
   assign verdict_fail = fail_history[LATENCY-1] | book_fail | exposure_fail | position_fail
       | throttle_fail;
+
+  // cycles since reset
+  int reset_age;
+
+  ptg_reset_age #(.LIMIT(LATENCY)) u_reset_age (.clk, .rst_n, .age(reset_age));
 
   // fail vector
   check_known :
@@ -59,9 +62,8 @@ module ptg_verdict_chk
   assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> ##LATENCY verdict_valid);
 
   verdict_has_check :
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> &reset_history && $past(
-      check_valid, LATENCY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid |-> reset_age >= LATENCY && $past(check_valid, LATENCY));
 
   // every state unit has the order's result in c27
   results_with_verdict :
@@ -78,7 +80,7 @@ module ptg_verdict_chk
 
   // one parity event per message, a cycle after its verdict
   order_event_has_source :
-  assert property (@(posedge clk) disable iff (!rst_n) order_event |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 && order_event |-> $past(
       verdict_valid
   ) && $past(
       state_event || check_event
@@ -97,15 +99,18 @@ module ptg_verdict_chk
   // reason is the lowest failing code
   reason_fails :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_valid && verdict_reason != REASON_NONE |-> verdict_fail[verdict_reason[4:0]]);
+      reset_age >= LATENCY && verdict_valid && verdict_reason != REASON_NONE
+      |-> verdict_fail[verdict_reason[4:0]]);
 
   no_lower_code_fails :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_valid |-> (verdict_fail & ((32'd1 << verdict_reason) - 32'd1)) == '0);
+      reset_age >= LATENCY && verdict_valid
+      |-> (verdict_fail & ((32'd1 << verdict_reason) - 32'd1)) == '0);
 
   none_means_no_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_valid && verdict_reason == REASON_NONE |-> verdict_fail[NUM_REASONS-1:1] == '0);
+      reset_age >= LATENCY && verdict_valid && verdict_reason == REASON_NONE
+      |-> verdict_fail[NUM_REASONS-1:1] == '0);
 
   release_means_none :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -15,6 +15,7 @@ rtl/if/ptg_parity_if.sv
 rtl/if/ptg_ctrl_if.sv
 rtl/if/ptg_walk_order_if.sv
 rtl/ptg_ram_sp.sv
+rtl/chk/ptg_reset_age.sv
 rtl/chk/ptg_ram_sp_chk.sv
 rtl/ptg_mul_sat.sv
 rtl/chk/ptg_mul_sat_chk.sv

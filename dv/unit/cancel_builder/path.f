@@ -12,6 +12,7 @@ rtl/ptg_fifo.sv
 rtl/ptg_cancel_builder.sv
 rtl/ptg_egress.sv
 rtl/ptg_audit.sv
+rtl/chk/ptg_reset_age.sv
 rtl/chk/ptg_fifo_chk.sv
 rtl/chk/ptg_cancel_builder_chk.sv
 rtl/chk/ptg_egress_chk.sv

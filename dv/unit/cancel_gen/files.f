@@ -26,6 +26,7 @@ rtl/ptg_kill.sv
 rtl/ptg_cancel_gen_marks.sv
 rtl/ptg_cancel_gen_visit.sv
 rtl/ptg_cancel_gen.sv
+rtl/chk/ptg_reset_age.sv
 rtl/chk/ptg_ram_sp_chk.sv
 rtl/chk/ptg_fifo_chk.sv
 rtl/chk/ptg_scope_lists_table_chk.sv

@@ -7,6 +7,7 @@ rtl/if/ptg_ctrl_if.sv
 rtl/if/ptg_table_if.sv
 rtl/if/ptg_account_read_if.sv
 rtl/ptg_ram_sp.sv
+rtl/chk/ptg_reset_age.sv
 rtl/chk/ptg_ram_sp_chk.sv
 rtl/ptg_lookup.sv
 rtl/chk/ptg_lookup_chk.sv

@@ -27,6 +27,7 @@ rtl/ptg_control.sv
 rtl/ptg_find_first.sv
 rtl/ptg_kill_pass.sv
 rtl/ptg_kill.sv
+rtl/chk/ptg_reset_age.sv
 rtl/chk/ptg_axil_chk.sv
 rtl/chk/ptg_cancel_layout_read_chk.sv
 rtl/chk/ptg_shadow_bank_chk.sv

@@ -16,6 +16,7 @@ rtl/ptg_verdict.sv
 rtl/ptg_egress.sv
 rtl/ptg_notice.sv
 rtl/ptg_audit.sv
+rtl/chk/ptg_reset_age.sv
 rtl/chk/ptg_fifo_chk.sv
 rtl/chk/ptg_hold_line_chk.sv
 rtl/chk/ptg_parity_select_chk.sv

@@ -11,6 +11,7 @@ rtl/if/ptg_result_if.sv
 rtl/if/ptg_book_if.sv
 rtl/if/ptg_prefetch_if.sv
 rtl/ptg_ram_sp.sv
+rtl/chk/ptg_reset_age.sv
 rtl/chk/ptg_ram_sp_chk.sv
 rtl/ptg_exposure_store.sv
 rtl/ptg_exposure.sv

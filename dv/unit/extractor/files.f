@@ -9,6 +9,7 @@ rtl/ptg_extractor_shift.sv
 rtl/ptg_extractor_match.sv
 rtl/ptg_extractor_fields.sv
 rtl/ptg_extractor.sv
+rtl/chk/ptg_reset_age.sv
 rtl/chk/ptg_extractor_chk.sv
 rtl/chk/ptg_extractor_shift_chk.sv
 rtl/chk/ptg_extractor_match_chk.sv

@@ -6,6 +6,7 @@ rtl/if/ptg_beat_if.sv
 rtl/if/ptg_frame_if.sv
 rtl/ptg_framer.sv
 rtl/ptg_hold_line.sv
+rtl/chk/ptg_reset_age.sv
 rtl/chk/ptg_framer_chk.sv
 rtl/chk/ptg_hold_line_chk.sv
 dv/unit/framer/tb_ptg_framer.sv

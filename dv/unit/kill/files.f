@@ -10,6 +10,7 @@ rtl/if/ptg_pass_status_if.sv
 rtl/ptg_find_first.sv
 rtl/ptg_kill_pass.sv
 rtl/ptg_kill.sv
+rtl/chk/ptg_reset_age.sv
 rtl/chk/ptg_kill_chk.sv
 rtl/chk/ptg_find_first_chk.sv
 rtl/chk/ptg_kill_pass_chk.sv

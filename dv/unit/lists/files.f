@@ -10,6 +10,7 @@ rtl/ptg_scope_lists_table.sv
 rtl/ptg_scope_lists_update.sv
 rtl/ptg_scope_lists_walk.sv
 rtl/ptg_scope_lists.sv
+rtl/chk/ptg_reset_age.sv
 rtl/chk/ptg_ram_sp_chk.sv
 rtl/chk/ptg_scope_lists_table_chk.sv
 rtl/chk/ptg_scope_lists_chk.sv

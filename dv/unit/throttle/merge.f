@@ -10,6 +10,7 @@ rtl/if/ptg_parity_if.sv
 rtl/if/ptg_kill_host_if.sv
 rtl/if/ptg_check_if.sv
 rtl/ptg_parity_select.sv
+rtl/chk/ptg_reset_age.sv
 rtl/chk/ptg_parity_select_chk.sv
 rtl/ptg_sequencer.sv
 rtl/chk/ptg_sequencer_chk.sv
