@@ -32,10 +32,11 @@ unit_utilization_sequencer = 0.5
 # The lookup's macros split its rows, so the hold buffers of a unit laid out alone need more room.
 unit_utilization_lookup = 15
 
-# Hold repair of the lookup at the port clock of syn/constraint.sdc buffers most of its inputs,
-# and a few of those buffers land beside its macros, farther from a free site than detailed
-# placement searches by default, so its search reaches farther (in microns).
+# Hold repair of the lookup and the exposure at the port clock of syn/constraint.sdc buffers most
+# of their inputs, and a few of those buffers land beside their macros, farther from a free site
+# than detailed placement searches by default, so their search reaches farther (in microns).
 unit_place_displacement_lookup = 200
+unit_place_displacement_exposure = 200
 
 # The exposure's first run missed hold by 6 ps at the fast corner on a path into a macro after
 # routing, so its hold repair keeps a margin.
