@@ -42,6 +42,11 @@ unit_place_displacement_exposure = 200
 # routing, so its hold repair keeps a margin.
 unit_hold_margin_exposure = 20
 
+# The sequencer's tree is shallower than the port clock, so its outputs need hold delay. The clock
+# tree step estimates its tree about 30 ps deeper than the routed one, and its first run met hold
+# there but missed it by 14 ps at the fast corner after routing, so its hold repair keeps a margin.
+unit_hold_margin_sequencer = 40
+
 # table sizes of the reduced test build
 reduced_accounts = 256
 reduced_instruments = 1024
