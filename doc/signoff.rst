@@ -137,14 +137,16 @@ Every test of the list passed with this model in the two-core run of CI time (``
 Timing after synthesis
 ----------------------
 
-``make synth`` runs the ASAP7 flow through synthesis of the whole block at default sizes, and
-``make sta`` times its netlist at the slow corner with ideal clocks, without wire delay or
-placement, at a 2,560 ps clock. The worst setup slack is +448.1 ps, with 0 of 200,690 endpoints
-failing and no pin over the slew or capacitance limit, on 1,096,484 cells, 148,093 flops and 1,008
-macros. The worst path is the checks unit's negation of the notional limit, register to register
-(35 levels, 2,103.5 ps). Paths from ``rst_n`` are not timed, and one endpoint is unconstrained (the
-D input of the control unit's ``init_pending`` flop, whose only input is the reset). Synthesis took
-8,164 s and timing 142 s wall on one shared core.
+``make synth`` runs the ASAP7 flow through synthesis of the whole block at default sizes, and ``make
+sta`` times its netlist at the slow corner with ideal clocks, without wire delay or placement, at a
+2,560 ps clock. The worst setup slack is +448.1 ps, with 0 of 200,690 endpoints failing and no pin
+over the slew or capacitance limit, on 1,096,484 cells, 148,093 flops and 1,008 macros, for the RTL
+before the report counters moved to the report's commit and ``s_ref_ready`` to the first
+``INIT_DONE`` cycle. The present RTL has not been synthesized at full size. The worst path is the
+checks unit's negation of the notional limit, register to register (35 levels, 2,103.5 ps). Paths
+from ``rst_n`` are not timed, and one endpoint is unconstrained (the D input of the control unit's
+``init_pending`` flop, whose only input is the reset). Synthesis took 8,164 s and timing 142 s wall
+on one shared core.
 
 The template and session read selects that the extractors drive into the table access are single
 wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack (``make
@@ -202,7 +204,7 @@ Results
      - Result
    * - ``make netlist-sim``
      - ``gate_random_1`` passed: 2,650 messages, every verdict, notice, audit record and egress beat
-       equal to the model, on a netlist of 933,981 cells and 85 macros of the current RTL.
+       equal to the model, on a netlist of 933,981 cells and 85 macros of an earlier RTL.
        Synthesis 3,211 s, Verilator and the compile of its model 1,591 s wall (2,687 CPU s on two
        shared cores), run 262 s.
    * - ``make netlist-reset``
@@ -210,11 +212,14 @@ Results
        ``s_order_tready`` first high 2,052 cycles after reset, on the same netlist as
        ``gate_random_1`` above. Icarus build and run 869 s wall on one shared core.
 
-``make netlist-sim`` and ``make netlist-reset`` were run one after the other on the same netlist
-and both passed, but not yet as one ``make netlist-test``. Icarus needs about 8.5 GB for the build
-of the reset check, and its first two builds were stopped when the machine ran out of memory beside
-layouts and a CI run. The cell functions, alone and nested, are proven against the libraries, but
-the conversion of the whole netlist is checked only by the simulation itself.
+``make netlist-sim`` and ``make netlist-reset`` were run one after the other on the same netlist and
+both passed, but not yet as one ``make netlist-test``. That netlist is of the RTL before the report
+counters were moved to the report's commit, ``s_ref_ready`` to the first ``INIT_DONE`` cycle and the
+report kind into the sequencer's commit event, and neither check has run on the present RTL. Icarus
+needs about 8.5 GB for the build of the reset check, and its first two builds were stopped when the
+machine ran out of memory beside layouts and a CI run. The cell functions, alone and nested, are
+proven against the libraries, but the conversion of the whole netlist is checked only by the
+simulation itself.
 
 Unknown macro controls at the reset edge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -563,26 +568,28 @@ Port timing
 
 In the block every unit port is driven or read by a flop of another unit on the same clock tree. A
 unit laid out alone instead sees its ports, so the port budgets are given against a virtual clock
-(``port_clk``) whose source latency stands for the clock tree's insertion delay. The default figure
-is 120 ps, the smallest latency of the hold line's clock tree at the fast corner after its clock
-tree step in ``make pnr UNIT=hold_line`` (121 ps, against 199 to 228 ps at the slow corner). The
-smallest figure is taken so that no input gets more hold margin than the block gives it. Until the
-tree is built, ``clk`` carries the same figure as ideal latency, so timing with ideal clocks
-(``make sta``, ``make sta-unit``) is unchanged: ``make sta-unit UNIT=framer`` gives the same worst
-slack and failing endpoints under both port models. CTS balances the flops of the lookup and the
-exposure against the clock pins of their macros, so their trees run far deeper, and each takes the
-smallest latency of its own tree at the fast corner from its first run: 360 ps for the lookup and
-225 ps for the exposure.
+(``port_clk``) whose source latency stands for the clock tree's insertion delay at those flops.
+Every unit takes one figure, 120 ps, the smallest latency of the hold line's clock tree at the fast
+corner after its clock tree step in ``make pnr UNIT=hold_line`` (121 ps, against 199 to 228 ps at
+the slow corner). The smallest figure is taken so that no input gets more hold margin than the
+block gives it. Until the tree is built, ``clk`` carries the same figure as ideal latency, so
+timing with ideal clocks (``make sta``, ``make sta-unit``) does not depend on it.
 
-Before this model the port delays were given against ``clk`` itself, so every input arrived 60 ps
-after the clock port while the propagated clock reached the unit's flops hundreds of picoseconds
-later, and the flow put hold buffers on nearly every input (4,490 in the checks unit, 17,083 in the
-lookup). The verdict, framer, hold line, sequencer and notice units passed with that earlier model,
-and their rows below are its figures. The framer and the notice were run again with the earlier
-model on the current flow and gave the same figures to the tenth of a picosecond.
-``syn/hold_repair.tcl`` lifts the flow's cap on hold buffers for the clock tree and global routing
-steps, because the ports of a unit laid out alone stand for flops of other units whose clock latency
-is only estimated. The verdict unit stopped at that cap (729 buffers) with the earlier model.
+CTS balances the flops of a unit with macros against the clock pins of its macros, so the trees of
+the lookup, the exposure, the scope lists and the walker run several hundred picoseconds deeper
+than 120 ps, and hold repair delays most of their inputs by the difference.
+``syn/hold_repair.tcl`` therefore lifts the flow's cap on hold buffers at the clock tree and global
+routing steps. Some of the hold buffers of the lookup and the exposure are inserted beside their
+macros, out of the detailed placer's default reach, so ``syn/config.mk`` lets their detailed
+placement move a cell up to 200 um. The exposure's hold repair keeps a 20 ps margin.
+
+The verdict, framer, hold line and notice units were laid out with an earlier port model, in which
+the port delays were given against ``clk`` itself, so every input arrived 60 ps after the clock port
+and every output was launched by flops that the propagated clock reached later. Their rows below
+are marked as such. The framer and the notice were run with that model on the current flow and gave
+their figures to the tenth of a picosecond. Since those runs the framer has gained the input
+``ports_ready_next`` and the verdict the result field ``kind``, which neither unit reads, so their
+logic is unchanged, and they were not laid out again.
 
 The constraints set no clock uncertainty, input transition or output load, so the slacks below
 include none of them.
@@ -651,17 +658,17 @@ Results
      - passed
    * - ``sequencer``
      - default
-     - earlier
-     - 527
+     - 120 ps
+     - 634
      - 0
-     - 0.9%
-     - +645.6 ps
-     - +11.7 ps
-     - +968.5 ps
-     - +32.3 ps
+     - 1.0%
+     - +676.2 ps
+     - +60.0 ps
+     - +985.2 ps
+     - +8.4 ps
      - 0
      - 0
-     - 5,078 s, one thread
+     - 591 s, three threads
      - passed
    * - ``notice``
      - default
@@ -691,61 +698,33 @@ Results
      - 0
      - 1,172 s
      - passed
-   * - ``lookup``, first run
+   * - ``lookup``
      - 256 accounts, 1,024 instruments
      - 120 ps
      - 8,274
      - 14
-     - 15%
-     - none at the clock tree step
-     -
-     -
-     -
-     -
-     -
-     - 646 s
-     - detailed placement failed at the clock tree step, 9 of 11,858 hold buffers unplaced
-   * - ``lookup``, second run
-     - 256 accounts, 1,024 instruments
-     - 360 ps
-     - 8,274
-     - 14
-     - 15%
-     - none at the clock tree step
-     - +0.01 after hold repair at the clock tree step
-     -
-     -
-     -
-     -
-     - 888 s
-     - detailed placement failed in global routing, 2 of 104 slew buffers unplaced
-   * - ``exposure``, first run
+     - 16.0%
+     - +558.0 ps
+     - +54.3 ps
+     - +984.6 ps
+     - +10.6 ps
+     - 0
+     - 0
+     - 4,374 s
+     - passed
+   * - ``exposure``
      - default
      - 120 ps
-     - 21,349
+     - 21,475
      - 12
-     - 31.1%
-     - +166.5 ps
-     - +73.1 ps
-     - +1,005.1 ps
-     - -6.0 ps
+     - 31.4%
+     - +142.1 ps
+     - +64.2 ps
+     - +1,153.3 ps
+     - +28.4 ps
      - 0
      - 0
-     - 2,840 s
-     - failed, hold at BC
-   * - ``exposure``, second run
-     - default
-     - 225 ps
-     - 21,349
-     - 12
-     - not kept
-     - +209.8 ps
-     - +68.5 ps
-     - +957.3 ps
-     - +29.9 ps
-     - 0
-     - 0
-     - 3,584 s
+     - 4,716 s
      - passed
    * - ``scope_lists``
      - 256 accounts, 1,024 orders
@@ -821,40 +800,24 @@ Results
 Cells are counted after synthesis of the unit alone, and utilization is that of the final layout
 (cells, hold buffers and macros over the core area). Wall times are those of one run with eight flow
 threads on an 8-core machine with no other heavy run beside it, except the rows marked one thread,
-which ran on a shared machine. Every row is measured by ``make pnr UNIT=<unit>``. The largest flow
-process peaked at 11.1 GB for the checks unit, 11.8 GB for the egress, 12.3 GB for the kill unit,
-11.5 GB for the audit unit, 16.9 GB for the walker and 17.2 GB for the exposure.
+which ran on a shared machine. The lookup ran beside unit and reduced-size test builds, the
+sequencer with three threads beside the exposure's placement, and the exposure's detailed routing
+beside a two-core CI run held to 3.5 GB. Every row is measured by ``make pnr UNIT=<unit>``. The
+largest flow process peaked at 11.1 GB for the checks unit, 11.8 GB for the egress, 12.3 GB for the
+kill unit, 11.5 GB for the audit unit, 16.9 GB for the walker, 17.6 GB for the scope lists, 18.3 GB
+for the lookup, 18.9 GB for the exposure and 3.9 GB for the sequencer.
 
-With the virtual clock the hold buffers fell to 841 in the checks unit (4,490 with the earlier
-model), 133 in the egress (893), 329 in the kill unit (861) and 16 in the audit unit. The lookup's
-second run took 5,398 (17,083 in the earlier model's second run). The exposure's first run, at the
-default figure, still took 14,418, because its flops sit about 460 ps down its tree at the slow
-corner, and the walker (eight macros) took 5,840 and passed.
-
-The lookup missed in both runs on this model. In the first run, at 120 ps, hold repair at the clock
-tree step inserted 11,858 buffers and nine of them found no place. In the second run, at its own 360
-ps, the clock tree step found no setup violation and repaired hold to +0.01 ps with 5,398 buffers,
-and then two of the 104 buffers that global routing added for slew found no place within the
-detailed placer's reach. These two runs are both of its attempts, so the lookup is listed in
-Ortona-PTR, Known issues, with the second run as its best figure.
-
-The exposure's first run routed with no violation and met setup at both corners and hold at WC, but
-missed hold at BC by 6.0 ps on a path from a flop into a macro. Its second run, with its own 225 ps
-figure and a 20 ps hold repair margin (``syn/config.mk``), passed at both corners. The report files
-of that run were not kept, so its utilization, hold-buffer count and peak memory are not given, and
-its slacks, violation counts and wall time are those printed by ``make pnr`` at the end of the run.
+Hold repair inserted 841 buffers in the checks unit, 133 in the egress, 329 in the kill unit, 16 in
+the audit unit, 5,840 in the walker, 989 in the scope lists (975 at the clock tree step and 14 in
+global routing), 12,010 in the lookup (12,009 at the clock tree step), 19,632 in the exposure
+(19,453 at the clock tree step) and 17 in the sequencer. The units with macros take the most,
+because their flops sit far down their own trees (Port timing). The sequencer's tree reaches its
+flops about 40 ps after the clock port at the fast corner, before the port clock, so it is the
+outputs that need hold delay there. Its clock tree step estimates the tree about 30 ps deeper than
+the routed one, so its hold repair keeps a 40 ps margin (``syn/config.mk``).
 
 The scope lists come under 40,000 cells at their reduced sizes (35,454 cells and 17 macros, see
-Sizes of the large units) and passed at both corners. Hold repair inserted 989 buffers (975 at the
-clock tree step and 14 in global routing), and the router peaked at 17.6 GB. An earlier run of the
-same RTL also passed, in 2,220 s, but its reports were not kept, so the row gives the later run.
-
-Earlier attempts with the earlier port model are not counted as attempts of this model. The
-checks unit reached +412.2 ps after global routing and the kill unit +272.6 ps, and both had
-their detailed routing stopped when the shared machine ran out of memory. The egress reached
-+370.4 ps and the exposure +0.35 ps after global routing before their routing was stopped. The
-lookup failed detailed placement at 30% and at 15% core utilization with 10,034 and 17,083 hold
-buffers.
+Sizes of the large units).
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
