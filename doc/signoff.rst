@@ -552,8 +552,8 @@ Layout per unit
 The block is too large for one layout run, so ``make pnr UNIT=<unit>`` lays out one top-level unit
 alone with the stock OpenROAD flow on ASAP7. Every unit is laid out from the one ``syn/config.mk``
 and the one ``syn/constraint.sdc``. The top of ``syn/config.mk`` lists the units with their top
-module, any top parameters and, where it differs from the default, the core utilization, the port
-clock latency and the hold repair margin. The unit's interface ports stay ports of the layout
+module, any top parameters and, where it differs from the default, the core utilization, the reach
+of detailed placement and the hold repair margin. The unit's interface ports stay ports of the layout
 (slang ``--allow-toplevel-iface-ports``) and get the block's port budgets: inputs arrive 60 ps to
 640 ps after the clock edge, and outputs are held 0 ps and must arrive 640 ps before the next edge,
 at a 2,560 ps clock. The SDC has no timing exception. The kill unit (152,250 cells alone at default
