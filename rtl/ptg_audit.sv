@@ -23,7 +23,7 @@ module ptg_audit
     output logic                  m_tlast
 );
 
-  localparam int RECORD_DEPTH = 16;
+  localparam int RECORD_DEPTH = AUDIT_RECORD_DEPTH;
 
   // While cancels flow, new messages leave room for this many cancel records, so that a pass keeps
   // one cancel every 8 cycles and the ingress takes what the audit stream has left. The room is
@@ -113,6 +113,27 @@ module ptg_audit
     assign cancel_record.ready = rst_n && !verdict.valid
         && RECORD_SLOTS - record_count > in_flight + COUNT_WIDTH'(1'b1);
     assign cancel_push = cancel_record.valid && cancel_record.ready;
+
+    // The cancel builder takes a cancel only while its pending records are fewer than this room:
+    // the free records of the next cycle beyond one for every message in the pipeline, one for a
+    // message whose frame.start is not seen yet and one for the next message, so that the record
+    // of every taken cancel can be written once that message is in the pipeline. A record that
+    // leaves in this cycle is not counted. The credit below holds back a message that would take
+    // the room of a pending record.
+    logic [COUNT_WIDTH-1:0] room_free;
+    logic [COUNT_WIDTH-1:0] room_kept;
+
+    assign room_free = RECORD_SLOTS - record_count;
+    assign room_kept = in_flight + COUNT_WIDTH'(frame.start) + COUNT_WIDTH'(cancel_push)
+        + COUNT_WIDTH'(2'd2);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        cancel_record.room <= '0;
+      end else begin
+        cancel_record.room <= room_free > room_kept ? room_free - room_kept : '0;
+      end
+    end
 
     assign record_push = verdict.valid || cancel_push;
     assign push_record = verdict.valid ? verdict_record : cancel_entry;
@@ -213,12 +234,19 @@ module ptg_audit
     assign cancel_room = cancel_recent != '0 || cancel_record.valid
         ? COUNT_WIDTH'(unsigned'(CANCEL_RESERVE)) : '0;
 
-    // a waiting cancel record also holds new messages back
+    // A new message also leaves room for every pending cancel record and one more message, and a
+    // waiting cancel record holds new messages back.
+    logic pending_room;
+
+    assign pending_room = cancel_record.pending == '0
+        || RECORD_SLOTS - record_count > in_flight + COUNT_WIDTH'(cancel_record.pending)
+        + COUNT_WIDTH'(1'b1);
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         credit.audit_ok <= 1'b1;
       end else begin
-        credit.audit_ok <= RECORD_SLOTS - record_count > in_flight + cancel_room
+        credit.audit_ok <= RECORD_SLOTS - record_count > in_flight + cancel_room && pending_room
             && !(cancel_record.valid && !cancel_record.ready);
       end
     end
@@ -232,6 +260,7 @@ module ptg_audit
 
     // Records of generated cancels are dropped, so cancels never wait for an absent stream.
     assign cancel_record.ready = 1'b1;
+    assign cancel_record.room = AUDIT_ROOM_WIDTH'(unsigned'(RECORD_DEPTH));
   end
 
 endmodule

@@ -13,7 +13,7 @@ module ptg_cancel_builder
 );
 
   localparam int BUFFER_DEPTH = 4;
-  localparam int RECORD_DEPTH = 4;
+  localparam int RECORD_DEPTH = CANCEL_RECORD_DEPTH;
   localparam int BUFFER_POINTER_WIDTH = $clog2(BUFFER_DEPTH);
   localparam int BUFFER_COUNT_WIDTH = $clog2(BUFFER_DEPTH) + 1;
   localparam int RECORD_COUNT_WIDTH = $clog2(RECORD_DEPTH) + 1;
@@ -84,6 +84,7 @@ module ptg_cancel_builder
   logic        [BUFFER_COUNT_WIDTH-1:0] buffer_count;
   logic        [RECORD_COUNT_WIDTH-1:0] record_count;
   logic        [BUFFER_COUNT_WIDTH-1:0] in_flight;
+  logic        [RECORD_COUNT_WIDTH-1:0] record_pending;
   logic                                 build_done;
 
   // take and due time
@@ -94,10 +95,14 @@ module ptg_cancel_builder
   logic        [       DELAY_WIDTH-1:0] take_delay;
   job_t                                 take_job;
 
-  // a cancel is taken only when the buffer and the record fifo have room for it and every cancel
-  // still in the pipeline
+  // A cancel is taken only when the buffer and the record fifo have room for it and every cancel
+  // still in the pipeline, and the audit FIFO has room for its record beyond the records of the
+  // cancels taken before it that are not yet written. The take is the build that CANCELS_GENERATED
+  // counts, so no cancel is built while its record could not be written.
+  assign record_pending = in_flight + record_count;
+  assign record.pending = record_pending;
   assign visit.ready = rst_n && int'(buffer_count) + int'(in_flight) < BUFFER_DEPTH
-      && int'(record_count) + int'(in_flight) < RECORD_DEPTH;
+      && int'(record_pending) < RECORD_DEPTH && int'(record_pending) < int'(record.room);
   assign take = visit.valid && visit.ready;
 
   // The due clock of a pass starts when its first cancel is built, so that first cancel is due as

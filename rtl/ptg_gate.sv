@@ -406,6 +406,7 @@ module ptg_gate
     assign cancel_record.quantity = '0;
     assign cancel_record.price = '0;
     assign cancel_record.timestamp = '0;
+    assign cancel_record.pending = '0;
   end
 
   // verdict and outputs

@@ -57,6 +57,11 @@ package ptg_pkg;
   localparam int CANCEL_MAX_BEATS = WINDOW_BEATS;
   localparam int CANCEL_LAYOUT_LATENCY = 3;
   localparam int WAITING_BEATS_WIDTH = 8;
+  // audit records of generated cancels that the cancel builder holds, and the audit FIFO's room
+  localparam int CANCEL_RECORD_DEPTH = 4;
+  localparam int CANCEL_PENDING_WIDTH = $clog2(CANCEL_RECORD_DEPTH) + 1;
+  localparam int AUDIT_RECORD_DEPTH = 16;
+  localparam int AUDIT_ROOM_WIDTH = $clog2(AUDIT_RECORD_DEPTH) + 1;
 
   // templates
   localparam int NUM_TEMPLATES = 16;

@@ -12,6 +12,11 @@ module ptg_audit_chk
     input logic                  verdict_valid,
     input logic                  cancel_valid,
     input logic                  cancel_ready,
+    input int                    cancel_room,
+    // read only with the audit stream
+    /* verilator lint_off UNUSEDSIGNAL */
+    input int                    cancel_pending,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                  m_tvalid,
     input logic                  m_tready,
     input logic [DATA_WIDTH-1:0] m_tdata,
@@ -101,6 +106,18 @@ module ptg_audit_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         cancel_push |-> records + in_flight + 2 <= DEPTH);
 
+    // Every cancel was taken with room for its record, so a waiting record is written at once
+    // unless an order verdict takes the cycle.
+    cancel_record_written_at_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cancel_valid && !verdict_valid |-> cancel_ready);
+
+    room_follows_occupancy :
+    assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 |-> cancel_room == $past(
+        DEPTH - records - in_flight - int'(frame_start) - int'(cancel_push) - 2 > 0
+        ? DEPTH - records - in_flight - int'(frame_start) - int'(cancel_push) - 2 : 0
+    ));
+
     // records and credit
     record_has_verdict :
     assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> records > 0);
@@ -116,6 +133,8 @@ module ptg_audit_chk
         DEPTH - records
     ) > $past(
         in_flight + (recent > 0 || cancel_valid ? RESERVE : 0)
+    ) && $past(
+        cancel_pending == 0 || DEPTH - records > in_flight + cancel_pending + 1
     ) && !$past(
         cancel_valid && !cancel_ready
     )));
@@ -127,7 +146,7 @@ module ptg_audit_chk
     assert property (@(posedge clk) audit_ok);
 
     cancel_records_dropped :
-    assert property (@(posedge clk) cancel_ready);
+    assert property (@(posedge clk) cancel_ready && cancel_room == DEPTH);
   end
 
 endmodule
@@ -144,6 +163,8 @@ bind ptg_audit ptg_audit_chk #(
     .verdict_valid(verdict.valid),
     .cancel_valid (cancel_record.valid),
     .cancel_ready (cancel_record.ready),
+    .cancel_room  (int'(cancel_record.room)),
+    .cancel_pending(int'(cancel_record.pending)),
     .m_tvalid     (m_tvalid),
     .m_tready     (m_tready),
     .m_tdata      (m_tdata),

@@ -27,6 +27,8 @@ module ptg_cancel_builder_chk
     input logic         [      SESSION_WIDTH-1:0] record_session,
     input logic         [      CLORDID_WIDTH-1:0] record_clordid,
     input logic         [         TIME_WIDTH-1:0] record_timestamp,
+    input int                                     record_room,
+    input int                                     record_pending,
     input logic                                   take,
     input logic                                   take_first,
     input logic         [        DELAY_WIDTH-1:0] take_delay,
@@ -69,6 +71,23 @@ module ptg_cancel_builder_chk
 
   records_cover_flight :
   assert property (@(posedge clk) disable iff (!rst_n) record_count + in_flight <= RECORD_DEPTH);
+
+  // records of taken cancels not yet written, counted from the ports
+  int taken_unwritten;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_unwritten <= 0;
+    end else begin
+      taken_unwritten <= taken_unwritten + int'(take) - int'(record_valid && record_ready);
+    end
+  end
+
+  pending_counts_unwritten_records :
+  assert property (@(posedge clk) disable iff (!rst_n) record_pending == taken_unwritten);
+
+  taken_within_audit_room :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> record_pending < record_room);
 
   first_of_pass_due_when_built :
   assert property (@(posedge clk) disable iff (!rst_n) take && take_first |-> int'(take_delay)
@@ -165,6 +184,8 @@ bind ptg_cancel_builder ptg_cancel_builder_chk #(
     .record_session  (record.session),
     .record_clordid  (record.clordid),
     .record_timestamp(record.timestamp),
+    .record_room     (int'(record.room)),
+    .record_pending  (int'(record.pending)),
     .take            (take),
     .take_first      (visit.pass_start || first_pending),
     .take_delay      (take_delay),

@@ -15,6 +15,12 @@ interface ptg_cancel_record_if;
   logic signed [         PRICE_WIDTH-1:0] price;
   logic        [          TIME_WIDTH-1:0] timestamp;
 
+  // Records the audit FIFO can take for generated cancels in this cycle beyond its room for the
+  // messages in the pipeline (see ptg_audit), and the records of cancels taken for building that
+  // are not yet written.
+  logic        [    AUDIT_ROOM_WIDTH-1:0] room;
+  logic        [CANCEL_PENDING_WIDTH-1:0] pending;
+
   modport generator(
       output valid,
       input ready,
@@ -27,7 +33,9 @@ interface ptg_cancel_record_if;
       output instrument,
       output quantity,
       output price,
-      output timestamp
+      output timestamp,
+      input room,
+      output pending
   );
   modport audit(
       input valid,
@@ -41,6 +49,8 @@ interface ptg_cancel_record_if;
       input instrument,
       input quantity,
       input price,
-      input timestamp
+      input timestamp,
+      output room,
+      input pending
   );
 endinterface
