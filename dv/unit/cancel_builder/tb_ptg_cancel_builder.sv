@@ -14,12 +14,29 @@ module tb_ptg_cancel_builder;
   localparam int LatenessLimit = 16;
   localparam int LongStallMin = 40;
   localparam int LongStallMax = 200;
+  localparam int BufferDepth = 4;
+  // stretches of one kind of audit room, in cycles
+  localparam int RoomStretchMin = 20;
+  localparam int RoomStretchMax = 250;
+  localparam int RoomShutMax = 400;
+  localparam int RoomTightMax = 3;
 
   typedef enum int {
     ReadyAlways,
     ReadyRandom,
     ReadyLongStall
   } ready_mode_e;
+
+  typedef enum int {
+    RoomWhole,
+    RoomStretches
+  } room_mode_e;
+
+  typedef enum int {
+    RoomShut,
+    RoomTight,
+    RoomOpen
+  } room_kind_e;
 
   typedef enum int {
     LengthAny,
@@ -34,6 +51,7 @@ module tb_ptg_cancel_builder;
     int           visit_percent;
     ready_mode_e  egress_mode;
     ready_mode_e  audit_mode;
+    room_mode_e   room_mode;
     int           ready_percent;
     length_mode_e lengths;
     int           table_change_percent;
@@ -140,6 +158,14 @@ module tb_ptg_cancel_builder;
   bit egress_ready;
   bit audit_ready;
   int stall_left[2];
+  room_kind_e room_kind;
+  int room_left;
+  int room_value;
+
+  // take rule seen from the ports: cancels taken and not yet sent, records taken and not written
+  int unsent_cancels;
+  int pending_records;
+  bit held_by_room;
 
   // results
   int unsigned orders_taken;
@@ -165,6 +191,9 @@ module tb_ptg_cancel_builder;
   int first_measured_departure;
   int last_measured_departure;
   int unsigned rate_phases;
+  int unsigned room_held;
+  int unsigned room_resumed;
+  int unsigned room_edge_takes;
 
   task automatic fail(input string text);
     failures++;
@@ -186,6 +215,7 @@ module tb_ptg_cancel_builder;
     phase.visit_percent = visit_percent;
     phase.egress_mode = egress_mode;
     phase.audit_mode = audit_mode;
+    phase.room_mode = RoomWhole;
     phase.ready_percent = 70;
     phase.lengths = lengths;
     phase.table_change_percent = 2;
@@ -224,19 +254,28 @@ module tb_ptg_cancel_builder;
     phases.push_back(phase);
 
     phase = make_phase("random passes", 6000, 60, 60, ReadyRandom, ReadyRandom, LengthAny);
+    phase.room_mode = RoomStretches;
     phases.push_back(phase);
 
     phase =
         make_phase("short passes back to back", 2000, 3, 90, ReadyRandom, ReadyAlways, LengthAny);
+    phase.room_mode = RoomStretches;
+    phases.push_back(phase);
+
+    phase = make_phase("long passes in audit room stretches", 3000, 400, 100, ReadyAlways,
+                       ReadyAlways, LengthAny);
+    phase.room_mode = RoomStretches;
     phases.push_back(phase);
 
     phase = make_phase("egress stalls", 2000, 200, 90, ReadyLongStall, ReadyRandom, LengthAny);
     phases.push_back(phase);
 
     phase = make_phase("audit stalls", 2000, 200, 90, ReadyAlways, ReadyLongStall, LengthAny);
+    phase.room_mode = RoomStretches;
     phases.push_back(phase);
 
     phase = make_phase("reset in traffic", 1500, 100, 80, ReadyRandom, ReadyLongStall, LengthAny);
+    phase.room_mode = RoomStretches;
     phase.reset_after = 700;
     phases.push_back(phase);
 
@@ -402,6 +441,33 @@ module tb_ptg_cancel_builder;
     endcase
   endfunction
 
+  // Room stays in one kind for a stretch: none, one to three records, or four up to the whole
+  // audit FIFO. Within a stretch the value is drawn again now and then.
+  function automatic int room_decision(room_mode_e mode);
+    int pick;
+    if (mode == RoomWhole) return AUDIT_RECORD_DEPTH;
+    if (room_left == 0) begin
+      pick = $urandom_range(99);
+      if (pick < 30) begin
+        room_kind = RoomShut;
+        room_left = $urandom_range(RoomShutMax, RoomStretchMin);
+      end else begin
+        room_kind = pick < 65 ? RoomTight : RoomOpen;
+        room_left = $urandom_range(RoomStretchMax, RoomStretchMin);
+      end
+      room_value = -1;
+    end
+    room_left--;
+    if (room_value < 0 || $urandom_range(99) < 20) begin
+      case (room_kind)
+        RoomShut:  room_value = 0;
+        RoomTight: room_value = $urandom_range(RoomTightMax, 1);
+        default:   room_value = $urandom_range(AUDIT_RECORD_DEPTH, RoomTightMax + 1);
+      endcase
+    end
+    return room_value;
+  endfunction
+
   // inputs for the current cycle, driven away from the rising edge
   task automatic drive_cycle();
     answer_t answer;
@@ -463,6 +529,7 @@ module tb_ptg_cancel_builder;
     // the egress starts a cancel only when it is due
     cancel.ready = egress_ready && (cancel_beat != 0 || cancel.due === 1'b1);
     record.ready = audit_ready;
+    record.room  = AUDIT_ROOM_WIDTH'(room_decision(active ? phase.room_mode : RoomWhole));
   endtask
 
   task automatic expect_cancel(answer_t answer);
@@ -486,6 +553,9 @@ module tb_ptg_cancel_builder;
   task automatic check_visit();
     taken_t  item;
     answer_t answer;
+    int      room;
+    bit      room_only;
+    logic    expect_ready;
 
     if (visit.pass_start) begin
       pass_id++;
@@ -494,7 +564,36 @@ module tb_ptg_cancel_builder;
       if (visit.valid) passes_with_order++;
     end
     if (visit.valid && !visit.ready) visit_held++;
+
+    // take rule: buffer room, record room and audit room for the records still pending
+    room = int'(record.room);
+    if (record.pending !== CANCEL_PENDING_WIDTH'(pending_records)) begin
+      fail($sformatf("pending %0d, expected %0d", record.pending, pending_records));
+    end
+    expect_ready = unsent_cancels < BufferDepth && pending_records < CANCEL_RECORD_DEPTH
+        && pending_records < room;
+    if (visit.ready !== expect_ready) begin
+      fail($sformatf(
+           "visit ready %b, expected %b (%0d cancels unsent, %0d records pending, room %0d)",
+           visit.ready,
+           expect_ready,
+           unsent_cancels,
+           pending_records,
+           room
+           ));
+    end
+    if (visit.valid && visit.ready && pending_records >= room) begin
+      fail($sformatf("visit taken with %0d records pending and room %0d", pending_records, room));
+    end
+    room_only = visit.valid && unsent_cancels < BufferDepth
+        && pending_records < CANCEL_RECORD_DEPTH && pending_records >= room;
+    if (room_only) room_held++;
     if (visit.valid && visit.ready) begin
+      if (held_by_room) room_resumed++;
+      if (pending_records == room - 1 && room <= RoomTightMax) room_edge_takes++;
+      unsent_cancels++;
+      pending_records++;
+
       item.order   = visit.order;
       item.pass_id = pass_id;
       item.index   = pass_index;
@@ -507,6 +606,7 @@ module tb_ptg_cancel_builder;
       phase_taken++;
       walker_valid = 1'b0;
     end
+    held_by_room = room_only;
 
     if (layout.request) begin
       if (taken.size() == 0) begin
@@ -636,6 +736,7 @@ module tb_ptg_cancel_builder;
       void'(expected_cancels.pop_front());
       cancel_beat = 0;
       cancels_out++;
+      unsent_cancels--;
     end else begin
       cancel_beat++;
     end
@@ -674,6 +775,7 @@ module tb_ptg_cancel_builder;
     end
     void'(expected_records.pop_front());
     records_out++;
+    pending_records--;
   endtask
 
   task automatic clear_for_reset();
@@ -687,8 +789,11 @@ module tb_ptg_cancel_builder;
     expected_cancels.delete();
     expected_records.delete();
     walker_valid = 1'b0;
-    cancel_beat  = 0;
-    pass_orders  = 1 << 30;
+    cancel_beat = 0;
+    pass_orders = 1 << 30;
+    unsent_cancels = 0;
+    pending_records = 0;
+    held_by_room = 1'b0;
   endtask
 
   task automatic sample_cycle();
@@ -743,6 +848,7 @@ module tb_ptg_cancel_builder;
     reset_done_in_phase = 1'b0;
     stall_left[0] = 0;
     stall_left[1] = 0;
+    room_left = 0;
     // every phase starts with a new pass
     pass_orders = 1 << 30;
     measured_cancels = 0;
@@ -776,6 +882,10 @@ module tb_ptg_cancel_builder;
              visit_held, egress_held, audit_held);
     $display("fields: %0d overlapping bytes, %0d bytes past LENGTH, %0d past byte 63, LOCATE %0d",
              overlap_seen, past_length_seen, past_window_seen, locate_seen);
+    $display("audit room: walker held %0d cycles by the room alone, %0d takes as it reopened,",
+             room_held, room_resumed);
+    $display("  %0d takes into the last record of a room of 1 to %0d", room_edge_takes,
+             RoomTightMax);
 
     if (!drained()) fail("expected output still waiting at the end");
     $display("reset dropped %0d cancels and %0d records", lost_cancels, lost_records);
@@ -801,6 +911,9 @@ module tb_ptg_cancel_builder;
     if (past_window_seen == 0) fail("no field ran past byte 63");
     if (passes_with_order == 0 || visit_held == 0 || egress_held == 0 || audit_held == 0) begin
       fail("handshake cases not exercised");
+    end
+    if (room_held == 0 || room_resumed == 0 || room_edge_takes == 0) begin
+      fail("audit room cases not exercised");
     end
   endtask
 

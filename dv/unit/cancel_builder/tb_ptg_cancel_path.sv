@@ -12,6 +12,9 @@ module tb_ptg_cancel_path;
   // one starts behind by up to the four buffered cancels, which 64-byte cancels never make up.
   localparam int LatenessLimit = 16;
   localparam int FollowingPassLimit = LatenessLimit + 4 * CANCEL_INTERVAL;
+  // Without order messages, the audit FIFO takes the records of this many cancels, because two
+  // records are kept for a message not yet seen and the next message.
+  localparam int RoomLimit = AUDIT_RECORD_DEPTH - 2;
 
   typedef struct {
     string name;
@@ -23,15 +26,24 @@ module tb_ptg_cancel_path;
     bit    full_length;
     bit    measure;
     int    lateness_limit;
+    // audit stream stalls, started with this chance per 1000 cycles
+    int    stall_per_mille;
+    int    stall_min;
+    int    stall_max;
   } phase_t;
 
   typedef struct {
-    int                       pass_id;
-    int                       index;
-    int                       due_at;
-    logic [SESSION_WIDTH-1:0] session;
-    logic [CLORDID_WIDTH-1:0] clordid;
-    int                       length;
+    int                             pass_id;
+    int                             index;
+    int                             due_at;
+    logic [SESSION_WIDTH-1:0]       session;
+    logic [CLORDID_WIDTH-1:0]       clordid;
+    int                             length;
+    logic [ACCOUNT_ID_WIDTH-1:0]    account;
+    logic [INSTRUMENT_ID_WIDTH-1:0] instrument;
+    logic [QUANTITY_WIDTH-1:0]      quantity;
+    logic [PRICE_WIDTH-1:0]         price;
+    logic [TIME_WIDTH-1:0]          timestamp;
   } expected_t;
 
   typedef struct {
@@ -174,6 +186,18 @@ module tb_ptg_cancel_path;
   int unsigned back_to_back;
   int last_cancel_end;
 
+  // audit room
+  int audit_stall_left;
+  bit audit_stalled;
+  int unsigned cancels_taken;
+  int unsigned cancels_started;
+  int unsigned records_written;
+  int unsigned stalls;
+  int unsigned room_held;
+  int unsigned room_filled;
+  int unsigned stall_filled;
+  int most_held;
+
   task automatic fail(input string text);
     failures++;
     if (failures <= FailPrintLimit) $display("FAIL cycle %0d: %s", cycle, text);
@@ -181,13 +205,18 @@ module tb_ptg_cancel_path;
 
   task automatic build_plan();
     phases.push_back('{"one pass of 64-byte cancels", 1, 600, 100, 100, 100, 1'b1, 1'b1,
-                     LatenessLimit});
-    phases.push_back('{"one pass of short cancels", 1, 600, 100, 100, 100, 1'b0, 1'b1, LatenessLimit
-                     });
+                     LatenessLimit, 0, 0, 0});
+    phases.push_back('{"one pass of short cancels", 1, 600, 100, 100, 100, 1'b0, 1'b1,
+                     LatenessLimit, 0, 0, 0});
     phases.push_back('{"64-byte passes back to back", 4, 150, 100, 100, 100, 1'b1, 1'b1,
-                     FollowingPassLimit});
-    phases.push_back('{"random walker and egress", 40, 50, 60, 70, 100, 1'b0, 1'b0, 0});
-    phases.push_back('{"audit slower than the cancels", 10, 100, 100, 100, 15, 1'b0, 1'b0, 0});
+                     FollowingPassLimit, 0, 0, 0});
+    phases.push_back('{"random walker and egress", 40, 50, 60, 70, 100, 1'b0, 1'b0, 0, 0, 0, 0});
+    phases.push_back('{"audit slower than the cancels", 10, 100, 100, 100, 15, 1'b0, 1'b0, 0, 0, 0,
+                     0});
+    phases.push_back('{"audit stalls in 64-byte passes", 3, 300, 100, 100, 100, 1'b1, 1'b0, 0, 6,
+                     200, 700});
+    phases.push_back('{"audit stalls in short passes", 6, 150, 80, 70, 80, 1'b0, 1'b0, 0, 8, 150,
+                     500});
   endtask
 
   task automatic set_tables();
@@ -251,6 +280,58 @@ module tb_ptg_cancel_path;
       m_egress_tready = rst_n;
       m_audit_tready  = rst_n;
     end
+
+    // audit stream stalls
+    if (audit_stall_left == 0 && active && $urandom_range(999) < phase.stall_per_mille) begin
+      audit_stall_left = $urandom_range(phase.stall_max, phase.stall_min);
+      stalls++;
+    end
+    audit_stalled = audit_stall_left > 0;
+    if (audit_stalled) begin
+      audit_stall_left--;
+      m_audit_tready = 1'b0;
+    end
+  endtask
+
+  // The records of taken cancels fit the audit FIFO, so no record waits, no cancel leaves before
+  // its record is written and the cancels taken beyond the records read out stay within the room.
+  task automatic check_room();
+    int pending;
+    int room;
+    int held;
+
+    pending = int'(cancels_taken - records_written);
+    room = int'(cancel_record.room);
+    if (cancel_record.pending !== CANCEL_PENDING_WIDTH'(pending)) begin
+      fail($sformatf("pending %0d, expected %0d", cancel_record.pending, pending));
+    end
+    if (visit.valid && visit.ready) begin
+      if (pending >= room) begin
+        fail($sformatf("cancel taken with %0d records pending and room %0d", pending, room));
+      end
+      cancels_taken++;
+    end else if (visit.valid && pending >= room) begin
+      room_held++;
+    end
+    if (cancel_record.valid === 1'b1 && cancel_record.ready !== 1'b1) begin
+      fail($sformatf("cancel record waits, %0d records in the audit path", pending));
+    end
+    if (cancel_record.valid && cancel_record.ready) records_written++;
+    if (m_egress_tvalid && m_egress_tready && egress_beat == 0) cancels_started++;
+
+    held = int'(cancels_taken - records_out);
+    if (held > most_held) most_held = held;
+    if (held == RoomLimit) begin
+      room_filled++;
+      if (audit_stalled) stall_filled++;
+    end
+    if (held > RoomLimit) begin
+      fail($sformatf(
+           "%0d cancels taken with their records not read out, at most %0d", held, RoomLimit));
+    end
+    if (cancels_started > records_written) begin
+      fail($sformatf("cancel %0d sent with %0d records written", cancels_started, records_written));
+    end
   endtask
 
   task automatic sample_cycle();
@@ -258,6 +339,7 @@ module tb_ptg_cancel_path;
     int lateness;
     int beats;
 
+    check_room();
     if (visit.pass_start) begin
       pass_id++;
       pass_index = 0;
@@ -266,10 +348,15 @@ module tb_ptg_cancel_path;
       item.pass_id = pass_id;
       item.index   = pass_index;
       if (pass_index == 0) first_take_cycle = cycle;
-      item.due_at  = first_take_cycle + BuildLatency + CANCEL_INTERVAL * pass_index;
+      item.due_at = first_take_cycle + BuildLatency + CANCEL_INTERVAL * pass_index;
       item.session = visit.order.session;
       item.clordid = visit.order.clordid;
-      item.length  = 0;
+      item.length = 0;
+      item.account = visit.order.account;
+      item.instrument = visit.order.instrument;
+      item.quantity = visit.order.open_quantity;
+      item.price = visit.order.price;
+      item.timestamp = time_ns;
       taken.push_back(item);
       pass_index++;
       walker_valid = 1'b0;
@@ -359,13 +446,24 @@ module tb_ptg_cancel_path;
         item = audit_expected[0];
         if (audit_beat == 0 && (m_audit_tdata[33:32] !== AUDIT_CANCEL
             || m_audit_tdata[13:8] !== item.session || m_audit_tdata[31:24] !== 8'(item.length)
-            || m_audit_tdata[7:0] !== 8'(REASON_NONE) || m_audit_tdata[20] !== 1'b1)) begin
+            || m_audit_tdata[7:0] !== 8'(REASON_NONE) || m_audit_tdata[20] !== 1'b1
+            || m_audit_tdata[23:21] !== 3'(ORDER_CANCEL) || m_audit_tdata[19:16] !== '0)) begin
           fail($sformatf(
                "audit header %h of cancel %0d of pass %0d", m_audit_tdata, item.index, item.pass_id
                ));
         end
         if (audit_beat == 1 && m_audit_tdata !== item.clordid) begin
           fail($sformatf("audit order ID %h, expected %h", m_audit_tdata, item.clordid));
+        end
+        if (audit_beat == 2 && m_audit_tdata !== {item.account, item.instrument, item.quantity})
+        begin
+          fail($sformatf("audit size beat %h of order %h", m_audit_tdata, item.clordid));
+        end
+        if (audit_beat == 3 && m_audit_tdata !== item.price) begin
+          fail($sformatf("audit price %h, expected %h", m_audit_tdata, item.price));
+        end
+        if (audit_beat == 4 && m_audit_tdata !== item.timestamp) begin
+          fail($sformatf("audit time %h, expected %h", m_audit_tdata, item.timestamp));
         end
         if (m_audit_tlast !== (audit_beat == AUDIT_BEATS - 1)) fail("audit tlast misplaced");
         if (audit_beat == AUDIT_BEATS - 1) begin
@@ -434,6 +532,9 @@ module tb_ptg_cancel_path;
     audit_beat = 0;
     last_cancel_end = -2;
     walker_valid = 1'b0;
+    audit_stall_left = 0;
+    audit_stalled = 1'b0;
+    most_held = 0;
     time_ns = 64'd1000;
     rst_n = 1'b0;
     start_phase();
@@ -462,8 +563,17 @@ module tb_ptg_cancel_path;
     end
 
     $display("cancels %0d, records %0d, %0d back to back", cancels_out, records_out, back_to_back);
+    $display("audit stalls %0d, walker held by the room %0d cycles, room filled %0d cycles,",
+             stalls, room_held, room_filled);
+    $display("  %0d of them in a stall, most cancels held %0d", stall_filled, most_held);
     if (cancels_out == 0 || cancels_out != records_out || back_to_back == 0) begin
       fail("cancels and records not all out, or no cancels back to back");
+    end
+    if (cancels_taken != cancels_out || records_written != records_out) begin
+      fail("taken cancels and written records not all out");
+    end
+    if (stalls == 0 || room_held == 0 || stall_filled == 0) begin
+      fail("audit FIFO never filled by a stall during a pass");
     end
     if (failures == 0) begin
       $display("TEST PASSED");

@@ -17,7 +17,10 @@ module tb_ptg_egress;
   localparam int MinimumFifoPeak = 48;
   localparam int LongStallCycles = 300;
   localparam int CancelSlots = 4;
-  localparam int CancelRecordSlots = 6;
+  // The audit room leaves out two records, for a message whose frame.start is not seen yet and
+  // for the next message.
+  localparam int KeptRecords = 2;
+  localparam int RecordLatencyMax = 12;
 
   typedef enum int {
     StreamEgress,
@@ -141,6 +144,7 @@ module tb_ptg_egress;
     logic [QUANTITY_WIDTH-1:0]       quantity;
     logic [PRICE_WIDTH-1:0]          price;
     logic [TIME_WIDTH-1:0]           timestamp;
+    int                              presented_from;
   } cancel_record_t;
 
   // dut connections
@@ -338,7 +342,12 @@ module tb_ptg_egress;
   int unsigned deferred_done;
   int unsigned cancel_records_taken;
   int unsigned cancel_records_behind_verdict;
-  int unsigned cancel_records_behind_credit;
+  int unsigned records_held_by_room;
+  int unsigned claims_at_room_edge;
+  int unsigned credit_held_by_pending;
+  int expected_room;
+  bit record_wanted;
+  int last_presented;
   int fifo_peak;
   int egress_waiting;
   bit rst_n_previous;
@@ -551,6 +560,23 @@ module tb_ptg_egress;
     phase.cancel_percent = 8;
     phase.overdue_percent = 40;
     phase.record_percent = 8;
+    phase.drain_after = 1'b1;
+    phases.push_back(phase);
+
+    phase = make_phase(
+        "cancel records in a slow audit stream",
+        2000,
+        60,
+        0,
+        LengthShort,
+        ReadyAlways,
+        ReadyAlways,
+        ReadyRandom
+    );
+    phase.ready_percent = 50;
+    phase.cancel_percent = 4;
+    phase.overdue_percent = 30;
+    phase.record_percent = 1;
     phase.drain_after = 1'b1;
     phases.push_back(phase);
 
@@ -990,6 +1016,8 @@ module tb_ptg_egress;
     cancel_record_t record;
     int keep_bytes;
     int waiting;
+    int pending;
+    int room;
 
     if (generate_new && cancels.size() < CancelSlots && $urandom_range(
             99
@@ -1006,9 +1034,22 @@ module tb_ptg_egress;
       end
       cancels.push_back(item);
     end
-    if (generate_new && cancel_records.size() < CancelRecordSlots && $urandom_range(
+    // A record is claimed as the builder takes its cancel, only while the records claimed and not
+    // yet written are fewer than the audit room. A wanted record waits for room.
+    if (generate_new && !record_wanted && $urandom_range(
             99
         ) < phases[phase_index].record_percent) begin
+      record_wanted = 1'b1;
+    end
+    pending = cancel_records.size();
+    room = int'(cancel_record.room);
+    cancel_record.pending = CANCEL_PENDING_WIDTH'(pending);
+    if (rst_n && record_wanted && pending < CANCEL_RECORD_DEPTH && pending >= room) begin
+      records_held_by_room++;
+    end
+    if (rst_n && record_wanted && pending < CANCEL_RECORD_DEPTH && pending < room) begin
+      if (pending == room - 1) claims_at_room_edge++;
+      record_wanted = 1'b0;
       record.session = SESSION_WIDTH'($urandom);
       record.template_index = TEMPLATE_INDEX_WIDTH'($urandom);
       record.kind = 3'($urandom);
@@ -1019,6 +1060,9 @@ module tb_ptg_egress;
       record.quantity = $urandom;
       record.price = random_word();
       record.timestamp = random_word();
+      record.presented_from = cycle + $urandom_range(RecordLatencyMax, 1);
+      if (record.presented_from < last_presented) record.presented_from = last_presented;
+      last_presented = record.presented_from;
       cancel_records.push_back(record);
     end
 
@@ -1041,8 +1085,8 @@ module tb_ptg_egress;
       cancel_port.due = 1'($urandom);
     end
 
-    cancel_record.valid = cancel_records.size() != 0;
-    record = cancel_records.size() != 0 ? cancel_records[0] : '{default: '0};
+    cancel_record.valid = cancel_records.size() != 0 && cancel_records[0].presented_from <= cycle;
+    record = cancel_record.valid ? cancel_records[0] : '{default: '0};
     cancel_record.session = record.session;
     cancel_record.template_index = record.template_index;
     cancel_record.kind = record.kind;
@@ -1307,10 +1351,19 @@ module tb_ptg_egress;
            in_flight
            ));
     end
-    if (cancel_records.size() == 0) return;
+    if (cancel_record.valid !== 1'b1) return;
+
+    // every claimed record has room, so only an order verdict holds it back
+    if (!verdict_due && cancel_record.ready !== 1'b1) begin
+      fail($sformatf(
+           "cancel record waits with no verdict due (%0d records, %0d in flight, %0d pending)",
+           audit_records,
+           in_flight,
+           cancel_records.size()
+           ));
+    end
     if (!expect_ready) begin
       if (verdict_due) cancel_records_behind_verdict++;
-      else cancel_records_behind_credit++;
       return;
     end
     record = cancel_records.pop_front();
@@ -1456,6 +1509,9 @@ module tb_ptg_egress;
     transfer_id = -1;
     cancels.delete();
     cancel_records.delete();
+    record_wanted = 1'b0;
+    last_presented = 0;
+    expected_room = AUDIT_ENABLE ? 0 : AuditDepth;
     cancel_beat = 0;
     model_cancel_active = 1'b0;
     model_order_active = 1'b0;
@@ -1508,6 +1564,9 @@ module tb_ptg_egress;
     if (credit.audit_ok !== expected_audit_ok) begin
       fail($sformatf("audit_ok %b, expected %b", credit.audit_ok, expected_audit_ok));
     end
+    if (cancel_record.room !== AUDIT_ROOM_WIDTH'(expected_room)) begin
+      fail($sformatf("audit room %0d, expected %0d", cancel_record.room, expected_room));
+    end
 
     check_held();
     check_egress();
@@ -1538,9 +1597,7 @@ module tb_ptg_egress;
 
     // record occupancy and messages between frame.start and verdict
     expected_notice_ok = RecordDepth - notice_records > in_flight;
-    expected_audit_ok  = !AUDIT_ENABLE || (AuditDepth - audit_records
-        > in_flight + ((cancel_recent > 0 || cancel_record.valid) ? CancelReserve : 0)
-        && !(cancel_record.valid && !cancel_record.ready));
+    predict_audit(int'(cancel_record.pending), cancel_record.valid && cancel_record.ready);
     if (cancel_record.valid && cancel_record.ready) cancel_recent = CancelHold;
     else if (cancel_recent > 0) cancel_recent--;
     check_cancel_record(verdict_due);
@@ -1574,10 +1631,31 @@ module tb_ptg_egress;
     end
   endtask
 
+  // Credit and room of the next cycle. A record that leaves in this cycle does not add to the
+  // room.
+  task automatic predict_audit(input int pending, input bit cancel_push);
+    bit fifo_ok;
+    bit pending_ok;
+    int room;
+
+    fifo_ok = AuditDepth - audit_records
+        > in_flight + ((cancel_recent > 0 || cancel_record.valid) ? CancelReserve : 0)
+        && !(cancel_record.valid && !cancel_record.ready);
+    // a new message also leaves room for the pending records and one more message
+    pending_ok = pending == 0 || AuditDepth - audit_records > in_flight + pending + 1;
+    expected_audit_ok = !AUDIT_ENABLE || (fifo_ok && pending_ok);
+    if (AUDIT_ENABLE && fifo_ok && !pending_ok) credit_held_by_pending++;
+
+    room = AuditDepth - audit_records - in_flight - int'(frame.start) - int'(cancel_push)
+        - KeptRecords;
+    expected_room = !AUDIT_ENABLE ? AuditDepth : room > 0 ? room : 0;
+  endtask
+
   function automatic bit drained();
     return pipeline.size() == 0 && held_expected.size() == 0 && egress_expected.size() == 0
         && notice_expected.size() == 0 && audit_expected.size() == 0 && !in_message
-        && cancels.size() == 0 && cancel_records.size() == 0 && done_pointer == messages.size()
+        && cancels.size() == 0 && cancel_records.size() == 0 && !record_wanted
+        && done_pointer == messages.size()
         && owed_done == 0 && !expected_done_strobe;
   endfunction
 
@@ -1689,8 +1767,11 @@ module tb_ptg_egress;
         not_due_at_boundary);
     $display("drain: %0d strobes, %0d rejects held behind a released message", done_strobes,
              deferred_done);
-    $display("cancel records: %0d taken, %0d waited for a verdict, %0d for credit",
-             cancel_records_taken, cancel_records_behind_verdict, cancel_records_behind_credit);
+    $display("cancel records: %0d taken, %0d waited for a verdict", cancel_records_taken,
+             cancel_records_behind_verdict);
+    $display("audit room: %0d cycles a record waited for room, %0d claims into the last record,",
+             records_held_by_room, claims_at_room_edge);
+    $display("  credit held by pending records alone %0d cycles", credit_held_by_pending);
     if (cancels_sent == 0 || back_to_back_cancels == 0 || due_at_boundary == 0
         || not_due_at_boundary == 0) begin
       fail("cancel insertion cases not exercised");
@@ -1703,7 +1784,8 @@ module tb_ptg_egress;
       fail($sformatf("%0d message positions never saw a cancel become due", missing));
     if (done_strobes == 0 || deferred_done == 0) fail("drain strobe cases not exercised");
     if (cancel_records_taken == 0 || (AUDIT_ENABLE && (cancel_records_behind_verdict == 0
-        || cancel_records_behind_credit == 0))) begin
+        || records_held_by_room == 0 || claims_at_room_edge == 0 || credit_held_by_pending == 0)))
+    begin
       fail("cancel record cases not exercised");
     end
   endtask
