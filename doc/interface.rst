@@ -185,6 +185,9 @@ Flow control
   beyond its 32-cycle time,
 * in the previous cycle, the notice FIFO and the audit FIFO could each take one record for every
   message then inside the pipeline plus one more,
+* when generated cancels were built in the previous cycle or earlier and their records were not yet
+  written, the audit FIFO could also take one record for each of those cancels plus one more in that
+  cycle,
 * while generated cancels flow (a cancel record was waiting in the previous cycle or was written in
   one of the 64 cycles before it), the audit FIFO could also take four more records in the previous
   cycle, and a cancel record was written in that cycle if one was waiting.
@@ -200,7 +203,8 @@ in c27, and a record is in its FIFO from the cycle after it is written to the cy
 last beat is transferred. A cancel record waits from 9 cycles after its cancel is built to the
 cycle in which it is written. The oldest waiting record is written in the first cycle without an
 order verdict in which the audit FIFO can take one record for every message inside the pipeline
-plus two.
+plus two. Because a cancel is built only with room for its record (see Kill and mass cancel), that
+is the first cycle without an order verdict.
 
 Framing faults
 ~~~~~~~~~~~~~~
@@ -948,9 +952,13 @@ orders remain. Exposure is released only by the exchange's cancel confirm.
 
 A cancel is built only when its audit record can be written beyond the records that the audit FIFO
 keeps for the order-side messages in the pipeline, so a stalled audit stream holds the pass and
-never costs a verdict record, and a waiting cancel record holds new messages back (see Flow
-control), so the cancels of a pass keep their rate and released messages share the egress and the
-audit stream with them. With 48-byte orders back to back on the other sessions, cancels of 3 beats
+never costs a verdict record. A cancel is built in cycle b only when the audit FIFO, counting a
+record whose last beat was transferred in b - 1 as still held, can take one record for every
+message inside the pipeline in b, one for every cancel built earlier whose record is not yet
+written, and three more, which are its own record and the records of a message whose first beat is
+not yet inside the pipeline and of the next message. Flow control keeps a new message from taking
+the room of those records, and a waiting cancel record holds new messages back, so the cancels of a
+pass keep their rate and released messages share the egress and the audit stream with them. With 48-byte orders back to back on the other sessions, cancels of 3 beats
 leave 5 egress beats in 8 to released messages, and the five-beat audit records of the cancels
 leave 3 audit beats in 8 to the orders, so the ingress slows to about one message in 13 cycles
 while the pass runs. A cancel image of 57 bytes or more takes every message boundary, and
