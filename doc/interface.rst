@@ -188,9 +188,10 @@ Flow control
 * when generated cancels were built in the previous cycle or earlier and their records were not yet
   written, the audit FIFO could also take one record for each of those cancels plus one more in that
   cycle,
-* while generated cancels flow (a cancel record was waiting in the previous cycle or was written in
-  one of the 64 cycles before it), the audit FIFO could also take four more records in the previous
-  cycle, and a cancel record was written in that cycle if one was waiting.
+* while generated cancels flow (a cancel waited to be built or a cancel record was waiting in the
+  previous cycle, or a cancel record was written in one of the 64 cycles before it), the audit FIFO
+  could also take four more records in the previous cycle, and a cancel record was written in that
+  cycle if one was waiting.
 
 Messages of five beats or fewer (up to 40 bytes) are therefore followed by a low
 ``s_order_tready`` until c6, and from six beats (41 bytes) up the ingress can run at the full beat

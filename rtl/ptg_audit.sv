@@ -231,7 +231,7 @@ module ptg_audit
       end
     end
 
-    assign cancel_room = cancel_recent != '0 || cancel_record.valid
+    assign cancel_room = cancel_recent != '0 || cancel_record.valid || cancel_record.waiting
         ? COUNT_WIDTH'(unsigned'(CANCEL_RESERVE)) : '0;
 
     // A new message also leaves room for every pending cancel record and one more message, and a

@@ -105,6 +105,16 @@ module ptg_cancel_builder
       && int'(record_pending) < RECORD_DEPTH && int'(record_pending) < int'(record.room);
   assign take = visit.valid && visit.ready;
 
+  // A cancel held back makes the audit keep room for cancel records, so that new messages cannot
+  // keep the room at zero while the audit stream is slower than the ingress.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record.waiting <= 1'b0;
+    end else begin
+      record.waiting <= visit.valid && !visit.ready;
+    end
+  end
+
   // The due clock of a pass starts when its first cancel is built, so that first cancel is due as
   // soon as it reaches the buffer output. The walker needs a variable time after the pass start to
   // reach the first order in scope.

@@ -407,6 +407,7 @@ module ptg_gate
     assign cancel_record.price = '0;
     assign cancel_record.timestamp = '0;
     assign cancel_record.pending = '0;
+    assign cancel_record.waiting = 1'b0;
   end
 
   // verdict and outputs

@@ -16,6 +16,7 @@ module ptg_audit_chk
     // read only with the audit stream
     /* verilator lint_off UNUSEDSIGNAL */
     input int                    cancel_pending,
+    input logic                  cancel_waiting,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                  m_tvalid,
     input logic                  m_tready,
@@ -132,7 +133,7 @@ module ptg_audit_chk
     assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 |-> audit_ok == ($past(
         DEPTH - records
     ) > $past(
-        in_flight + (recent > 0 || cancel_valid ? RESERVE : 0)
+        in_flight + (recent > 0 || cancel_valid || cancel_waiting ? RESERVE : 0)
     ) && $past(
         cancel_pending == 0 || DEPTH - records > in_flight + cancel_pending + 1
     ) && !$past(
@@ -165,6 +166,7 @@ bind ptg_audit ptg_audit_chk #(
     .cancel_ready (cancel_record.ready),
     .cancel_room  (int'(cancel_record.room)),
     .cancel_pending(int'(cancel_record.pending)),
+    .cancel_waiting(cancel_record.waiting),
     .m_tvalid     (m_tvalid),
     .m_tready     (m_tready),
     .m_tdata      (m_tdata),

@@ -29,6 +29,7 @@ module ptg_cancel_builder_chk
     input logic         [         TIME_WIDTH-1:0] record_timestamp,
     input int                                     record_room,
     input int                                     record_pending,
+    input logic                                   record_waiting,
     input logic                                   take,
     input logic                                   take_first,
     input logic         [        DELAY_WIDTH-1:0] take_delay,
@@ -88,6 +89,10 @@ module ptg_cancel_builder_chk
 
   taken_within_audit_room :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> record_pending < record_room);
+
+  waiting_follows_visit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_age >= 1 |-> record_waiting == $past(visit_valid && !visit_ready));
 
   first_of_pass_due_when_built :
   assert property (@(posedge clk) disable iff (!rst_n) take && take_first |-> int'(take_delay)
@@ -186,6 +191,7 @@ bind ptg_cancel_builder ptg_cancel_builder_chk #(
     .record_timestamp(record.timestamp),
     .record_room     (int'(record.room)),
     .record_pending  (int'(record.pending)),
+    .record_waiting  (record.waiting),
     .take            (take),
     .take_first      (visit.pass_start || first_pending),
     .take_delay      (take_delay),

@@ -20,6 +20,8 @@ interface ptg_cancel_record_if;
   // are not yet written.
   logic        [    AUDIT_ROOM_WIDTH-1:0] room;
   logic        [CANCEL_PENDING_WIDTH-1:0] pending;
+  // a cancel waited to be built in the previous cycle
+  logic                                   waiting;
 
   modport generator(
       output valid,
@@ -35,7 +37,8 @@ interface ptg_cancel_record_if;
       output price,
       output timestamp,
       input room,
-      output pending
+      output pending,
+      output waiting
   );
   modport audit(
       input valid,
@@ -51,6 +54,7 @@ interface ptg_cancel_record_if;
       input price,
       input timestamp,
       output room,
-      input pending
+      input pending,
+      input waiting
   );
 endinterface
