@@ -166,6 +166,8 @@ module tb_ptg_cancel_builder;
   int unsent_cancels;
   int pending_records;
   bit held_by_room;
+  // a visit held back in the previous cycle, as record.waiting must show it
+  bit visit_waited;
 
   // results
   int unsigned orders_taken;
@@ -194,6 +196,8 @@ module tb_ptg_cancel_builder;
   int unsigned room_held;
   int unsigned room_resumed;
   int unsigned room_edge_takes;
+  int unsigned waiting_cycles;
+  int unsigned waiting_after_room;
 
   task automatic fail(input string text);
     failures++;
@@ -582,6 +586,13 @@ module tb_ptg_cancel_builder;
            room
            ));
     end
+    if (record.waiting !== visit_waited) begin
+      fail($sformatf("record waiting %b, expected %b", record.waiting, visit_waited));
+    end
+    if (visit_waited) waiting_cycles++;
+    if (visit_waited && held_by_room) waiting_after_room++;
+    visit_waited = visit.valid && !expect_ready;
+
     if (visit.valid && visit.ready && pending_records >= room) begin
       fail($sformatf("visit taken with %0d records pending and room %0d", pending_records, room));
     end
@@ -794,6 +805,7 @@ module tb_ptg_cancel_builder;
     unsent_cancels = 0;
     pending_records = 0;
     held_by_room = 1'b0;
+    visit_waited = 1'b0;
   endtask
 
   task automatic sample_cycle();
@@ -886,6 +898,8 @@ module tb_ptg_cancel_builder;
              room_held, room_resumed);
     $display("  %0d takes into the last record of a room of 1 to %0d", room_edge_takes,
              RoomTightMax);
+    $display("record waiting %0d cycles, %0d of them after a hold by the room alone",
+             waiting_cycles, waiting_after_room);
 
     if (!drained()) fail("expected output still waiting at the end");
     $display("reset dropped %0d cancels and %0d records", lost_cancels, lost_records);
@@ -912,7 +926,8 @@ module tb_ptg_cancel_builder;
     if (passes_with_order == 0 || visit_held == 0 || egress_held == 0 || audit_held == 0) begin
       fail("handshake cases not exercised");
     end
-    if (room_held == 0 || room_resumed == 0 || room_edge_takes == 0) begin
+    if (room_held == 0 || room_resumed == 0 || room_edge_takes == 0 || waiting_after_room == 0)
+    begin
       fail("audit room cases not exercised");
     end
   endtask

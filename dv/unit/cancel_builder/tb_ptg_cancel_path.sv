@@ -15,6 +15,15 @@ module tb_ptg_cancel_path;
   // Without order messages, the audit FIFO takes the records of this many cancels, because two
   // records are kept for a message not yet seen and the next message.
   localparam int RoomLimit = AUDIT_RECORD_DEPTH - 2;
+  localparam int BufferDepth = 4;
+  localparam int CancelHold = 64;
+  // A held visit keeps the audit reserve, so no message is let in while it has no room. The cancels
+  // taken before it are due within 8 x BufferDepth cycles and leave an always ready egress back to
+  // back, and their records are written sooner. The room then lacks at most three records. They
+  // leave within fifteen cycles of a moving audit stream, and the visit is taken a cycle after the
+  // last.
+  localparam int HoldSettle = BufferDepth * (CANCEL_INTERVAL + CANCEL_MAX_BEATS);
+  localparam int HoldMovingLimit = 3 * AUDIT_BEATS + 1;
 
   typedef struct {
     string name;
@@ -30,6 +39,8 @@ module tb_ptg_cancel_path;
     int    stall_per_mille;
     int    stall_min;
     int    stall_max;
+    // short messages back to back while the walker is busy
+    bit    orders;
   } phase_t;
 
   typedef struct {
@@ -44,7 +55,16 @@ module tb_ptg_cancel_path;
     logic [QUANTITY_WIDTH-1:0]      quantity;
     logic [PRICE_WIDTH-1:0]         price;
     logic [TIME_WIDTH-1:0]          timestamp;
+    bit                             order_record;
+    reason_e                        reason;
+    logic [2:0]                     kind;
   } expected_t;
+
+  // a message of the stand-in ingress, from its first beat to its verdict
+  typedef struct {
+    int        c0;
+    expected_t fields;
+  } message_t;
 
   typedef struct {
     int                       at;
@@ -120,7 +140,8 @@ module tb_ptg_cancel_path;
   initial clk = 1'b0;
   always #1.28 clk = ~clk;
 
-  // no order-side messages in this test
+  // Order-side messages have no held beats and are all rejected, so only their audit records and
+  // drain strobes show.
   assign held.valid = 1'b0;
   assign held.sop = 1'b0;
   assign held.last = 1'b0;
@@ -128,28 +149,14 @@ module tb_ptg_cancel_path;
   assign held.keep = '0;
   assign held.index = '0;
   assign held.session = '0;
-  assign verdict.valid = 1'b0;
-  assign verdict.release_message = 1'b0;
-  assign verdict.reason = REASON_NONE;
-  assign verdict.session = '0;
-  assign verdict.timestamp = '0;
-  assign verdict.matched = 1'b0;
-  assign verdict.template_index = '0;
-  assign verdict.kind = '0;
-  assign verdict.byte_count = '0;
-  assign verdict.clordid = '0;
-  assign verdict.account = '0;
-  assign verdict.instrument = '0;
-  assign verdict.side = SIDE_BUY;
-  assign verdict.quantity = '0;
-  assign verdict.price = '0;
-  assign frame.start = 1'b0;
-  assign frame.start_session = '0;
-  assign frame.start_time = '0;
   assign frame.start_bank = 1'b0;
   assign frame.done = 1'b0;
   assign frame.byte_count = '0;
   assign frame.fault = 1'b0;
+  assign verdict.release_message = 1'b0;
+  assign verdict.matched = 1'b1;
+  assign verdict.template_index = '0;
+  assign verdict.side = SIDE_BUY;
   assign credit.notice_ok = 1'b1;
 
   // one cancel image per layout, sessions on layout session mod 4, template 0 writes CLORDID
@@ -159,7 +166,9 @@ module tb_ptg_cancel_path;
   phase_t phases[$];
   expected_t taken[$];
   expected_t egress_expected[$];
+  expected_t record_expected[$];
   expected_t audit_expected[$];
+  message_t messages[$];
   request_t requests[$];
 
   int cycle;
@@ -198,6 +207,18 @@ module tb_ptg_cancel_path;
   int unsigned stall_filled;
   int most_held;
 
+  // stand-in ingress and held visits
+  int last_c0;
+  int unsigned messages_started;
+  int unsigned verdicts;
+  int unsigned done_strobes;
+  int unsigned order_records_out;
+  int last_record_write;
+  int hold_from;
+  int hold_moving;
+  int longest_hold[$];
+  int unsigned open_holds[$];
+
   task automatic fail(input string text);
     failures++;
     if (failures <= FailPrintLimit) $display("FAIL cycle %0d: %s", cycle, text);
@@ -205,18 +226,30 @@ module tb_ptg_cancel_path;
 
   task automatic build_plan();
     phases.push_back('{"one pass of 64-byte cancels", 1, 600, 100, 100, 100, 1'b1, 1'b1,
-                     LatenessLimit, 0, 0, 0});
+                     LatenessLimit, 0, 0, 0, 1'b0});
     phases.push_back('{"one pass of short cancels", 1, 600, 100, 100, 100, 1'b0, 1'b1,
-                     LatenessLimit, 0, 0, 0});
+                     LatenessLimit, 0, 0, 0, 1'b0});
     phases.push_back('{"64-byte passes back to back", 4, 150, 100, 100, 100, 1'b1, 1'b1,
-                     FollowingPassLimit, 0, 0, 0});
-    phases.push_back('{"random walker and egress", 40, 50, 60, 70, 100, 1'b0, 1'b0, 0, 0, 0, 0});
+                     FollowingPassLimit, 0, 0, 0, 1'b0});
+    phases.push_back('{"random walker and egress", 40, 50, 60, 70, 100, 1'b0, 1'b0, 0, 0, 0, 0,
+                     1'b0});
     phases.push_back('{"audit slower than the cancels", 10, 100, 100, 100, 15, 1'b0, 1'b0, 0, 0, 0,
-                     0});
+                     0, 1'b0});
     phases.push_back('{"audit stalls in 64-byte passes", 3, 300, 100, 100, 100, 1'b1, 1'b0, 0, 6,
-                     200, 700});
+                     200, 700, 1'b0});
     phases.push_back('{"audit stalls in short passes", 6, 150, 80, 70, 80, 1'b0, 1'b0, 0, 8, 150,
-                     500});
+                     500, 1'b0});
+    // one cancel per pass, most of them after a stretch without cancel records
+    phases.push_back('{"lone cancels among messages, audit at half rate", 60, 1, 1, 100, 50, 1'b0,
+                     1'b0, 0, 0, 0, 0, 1'b1});
+    phases.push_back('{"lone cancels among messages, audit at 30 percent", 60, 1, 1, 100, 30, 1'b0,
+                     1'b0, 0, 0, 0, 0, 1'b1});
+    phases.push_back('{"short passes among messages in audit stalls", 20, 4, 20, 100, 60, 1'b0,
+                     1'b0, 0, 4, 100, 300, 1'b1});
+    foreach (phases[index]) begin
+      longest_hold.push_back(0);
+      open_holds.push_back(0);
+    end
   endtask
 
   task automatic set_tables();
@@ -245,6 +278,25 @@ module tb_ptg_cancel_path;
     time_ns = time_ns + 64'd3;
     active  = phase_index < phases.size();
     if (active) phase = phases[phase_index];
+
+    // messages: frame.start in c0 + 1, verdict in c0 + C_VERDICT
+    frame.start = 1'b0;
+    frame.start_session = SESSION_WIDTH'($urandom);
+    frame.start_time = {$urandom, $urandom};
+    idle_verdict();
+    foreach (messages[slot]) begin
+      if (messages[slot].c0 + 1 == cycle) begin
+        frame.start = 1'b1;
+        frame.start_session = messages[slot].fields.session;
+        frame.start_time = messages[slot].fields.timestamp;
+      end
+      if (messages[slot].c0 + C_VERDICT == cycle) drive_verdict(messages[slot].fields);
+    end
+    if (rst_n && active && phase.orders && (passes_started < phase.passes
+        || pass_orders < phase.pass_length || walker_valid) && cycle >= last_c0 + MSG_SPACING
+        && credit.audit_ok && credit.egress_ok) begin
+      start_message();
+    end
 
     visit.pass_start = 1'b0;
     if (rst_n && active && !walker_valid) begin
@@ -293,8 +345,56 @@ module tb_ptg_cancel_path;
     end
   endtask
 
-  // The records of taken cancels fit the audit FIFO, so no record waits, no cancel leaves before
-  // its record is written and the cancels taken beyond the records read out stay within the room.
+  task automatic idle_verdict();
+    verdict.valid = 1'b0;
+    verdict.reason = REASON_NONE;
+    verdict.session = '0;
+    verdict.timestamp = '0;
+    verdict.kind = '0;
+    verdict.byte_count = '0;
+    verdict.clordid = '0;
+    verdict.account = '0;
+    verdict.instrument = '0;
+    verdict.quantity = '0;
+    verdict.price = '0;
+  endtask
+
+  task automatic drive_verdict(input expected_t fields);
+    verdict.valid = 1'b1;
+    verdict.reason = fields.reason;
+    verdict.session = fields.session;
+    verdict.timestamp = fields.timestamp;
+    verdict.kind = fields.kind;
+    verdict.byte_count = BYTE_COUNT_WIDTH'(fields.length);
+    verdict.clordid = fields.clordid;
+    verdict.account = fields.account;
+    verdict.instrument = fields.instrument;
+    verdict.quantity = fields.quantity;
+    verdict.price = fields.price;
+  endtask
+
+  task automatic start_message();
+    message_t message;
+    message.c0 = cycle;
+    message.fields.order_record = 1'b1;
+    message.fields.reason = reason_e'($urandom_range(int'(REASON_RATIO), int'(REASON_FRAMING)));
+    message.fields.kind = 3'($urandom_range(2));
+    message.fields.session = SESSION_WIDTH'($urandom);
+    message.fields.clordid = {$urandom, $urandom};
+    message.fields.length = $urandom_range(24, 1);
+    message.fields.account = ACCOUNT_ID_WIDTH'($urandom);
+    message.fields.instrument = INSTRUMENT_ID_WIDTH'($urandom);
+    message.fields.quantity = $urandom;
+    message.fields.price = {$urandom, $urandom};
+    message.fields.timestamp = {$urandom, $urandom};
+    messages.push_back(message);
+    last_c0 = cycle;
+    messages_started++;
+  endtask
+
+  // The records of taken cancels fit the audit FIFO, so a record waits only for an order verdict,
+  // no cancel leaves before its record is presented and the cancels taken beyond the records read
+  // out stay within the room.
   task automatic check_room();
     int pending;
     int room;
@@ -313,10 +413,23 @@ module tb_ptg_cancel_path;
     end else if (visit.valid && pending >= room) begin
       room_held++;
     end
-    if (cancel_record.valid === 1'b1 && cancel_record.ready !== 1'b1) begin
+    if (cancel_record.valid === 1'b1 && cancel_record.ready !== 1'b1 && !verdict.valid) begin
       fail($sformatf("cancel record waits, %0d records in the audit path", pending));
     end
-    if (cancel_record.valid && cancel_record.ready) records_written++;
+    if (cancel_record.valid && cancel_record.ready) begin
+      records_written++;
+      last_record_write = cycle;
+      if (record_expected.size() == 0) fail("cancel record written before its layout request");
+      else audit_expected.push_back(record_expected.pop_front());
+    end
+    if (verdict.valid) begin
+      if (messages.size() == 0 || messages[0].c0 + C_VERDICT != cycle) begin
+        fail("verdict without a message");
+      end else begin
+        audit_expected.push_back(messages.pop_front().fields);
+        verdicts++;
+      end
+    end
     if (m_egress_tvalid && m_egress_tready && egress_beat == 0) cancels_started++;
 
     held = int'(cancels_taken - records_out);
@@ -329,8 +442,43 @@ module tb_ptg_cancel_path;
       fail($sformatf(
            "%0d cancels taken with their records not read out, at most %0d", held, RoomLimit));
     end
-    if (cancels_started > records_written) begin
+    // A record presented with its cancel can still wait a cycle behind an order verdict.
+    if (cancels_started > records_written + int'(cancel_record.valid && verdict.valid)) begin
       fail($sformatf("cancel %0d sent with %0d records written", cancels_started, records_written));
+    end
+    check_hold();
+  endtask
+
+  // A visit held back must be taken soon once the audit stream moves. The bound needs an always
+  // ready egress.
+  task automatic check_hold();
+    if (cancel_record.waiting !== (hold_from >= 0)) begin
+      fail($sformatf("record waiting %b, visit held from cycle %0d", cancel_record.waiting,
+                     hold_from));
+    end
+    if (!visit.valid || visit.ready) begin
+      if (hold_from >= 0 && cycle - hold_from > longest_hold[phase_index]) begin
+        longest_hold[phase_index] = cycle - hold_from;
+      end
+      hold_from = -1;
+      hold_moving = 0;
+      return;
+    end
+    if (hold_from < 0) begin
+      hold_from = cycle;
+      if (cycle - last_record_write > CancelHold && !cancel_record.valid) open_holds[phase_index]++;
+    end
+    if (phases[phase_index].egress_percent != 100 || cycle - hold_from < HoldSettle
+        || (m_audit_tvalid && !m_audit_tready)) begin
+      return;
+    end
+    hold_moving++;
+    if (hold_moving == HoldMovingLimit + 1) begin
+      fail($sformatf(
+           "visit held since cycle %0d, %0d cycles of a moving audit stream after settling",
+           hold_from,
+           hold_moving
+           ));
     end
   endtask
 
@@ -357,6 +505,9 @@ module tb_ptg_cancel_path;
       item.quantity = visit.order.open_quantity;
       item.price = visit.order.price;
       item.timestamp = time_ns;
+      item.order_record = 1'b0;
+      item.reason = REASON_NONE;
+      item.kind = 3'(ORDER_CANCEL);
       taken.push_back(item);
       pass_index++;
       walker_valid = 1'b0;
@@ -365,11 +516,14 @@ module tb_ptg_cancel_path;
       item = taken.pop_front();
       item.length = int'(images[LAYOUT_WIDTH'(item.session)].length);
       egress_expected.push_back(item);
-      audit_expected.push_back(item);
+      record_expected.push_back(item);
       requests.push_back('{cycle + CANCEL_LAYOUT_LATENCY, item.session});
     end
 
-    if (drain.message_done !== 1'b0) fail("message_done without messages");
+    // one strobe per rejected message, never ahead of its verdict
+    if (drain.message_done === 1'b1) done_strobes++;
+    else if (drain.message_done !== 1'b0) fail("message_done unknown");
+    if (done_strobes > verdicts) fail("message_done without a verdict");
 
     // egress: cancels in order, never before they are due
     if (m_egress_tvalid === 1'b1) begin
@@ -438,18 +592,19 @@ module tb_ptg_cancel_path;
       end
     end
 
-    // audit: one record of type 1 per cancel, in the order of the cancels
+    // audit: the records of cancels and messages in the order they were written
     if (m_audit_tvalid === 1'b1 && m_audit_tready === 1'b1) begin
       if (audit_expected.size() == 0) begin
         fail("audit beat with no record expected");
       end else begin
         item = audit_expected[0];
-        if (audit_beat == 0 && (m_audit_tdata[33:32] !== AUDIT_CANCEL
-            || m_audit_tdata[13:8] !== item.session || m_audit_tdata[31:24] !== 8'(item.length)
-            || m_audit_tdata[7:0] !== 8'(REASON_NONE) || m_audit_tdata[20] !== 1'b1
-            || m_audit_tdata[23:21] !== 3'(ORDER_CANCEL) || m_audit_tdata[19:16] !== '0)) begin
+        if (audit_beat == 0 && m_audit_tdata !== audit_header(item)) begin
           fail($sformatf(
-               "audit header %h of cancel %0d of pass %0d", m_audit_tdata, item.index, item.pass_id
+               "audit header %h, expected %h (%s)",
+               m_audit_tdata,
+               audit_header(item),
+               item.order_record ? "message" : $sformatf(
+                   "cancel %0d of pass %0d", item.index, item.pass_id)
                ));
         end
         if (audit_beat == 1 && m_audit_tdata !== item.clordid) begin
@@ -469,7 +624,8 @@ module tb_ptg_cancel_path;
         if (audit_beat == AUDIT_BEATS - 1) begin
           void'(audit_expected.pop_front());
           audit_beat = 0;
-          records_out++;
+          if (item.order_record) order_records_out++;
+          else records_out++;
         end else begin
           audit_beat++;
         end
@@ -477,9 +633,22 @@ module tb_ptg_cancel_path;
     end
   endtask
 
+  function automatic logic [DATA_WIDTH-1:0] audit_header(input expected_t item);
+    logic [DATA_WIDTH-1:0] header;
+    header = '0;
+    header[7:0] = item.reason;
+    header[13:8] = item.session;
+    header[20] = 1'b1;
+    header[23:21] = item.kind;
+    header[31:24] = 8'(item.length);
+    header[33:32] = item.order_record ? AUDIT_ORDER : AUDIT_CANCEL;
+    return header;
+  endfunction
+
   function automatic bit drained();
     return !walker_valid && taken.size() == 0 && egress_expected.size() == 0
-        && audit_expected.size() == 0 && requests.size() == 0;
+        && record_expected.size() == 0 && audit_expected.size() == 0 && requests.size() == 0
+        && messages.size() == 0;
   endfunction
 
   task automatic start_phase();
@@ -535,6 +704,10 @@ module tb_ptg_cancel_path;
     audit_stall_left = 0;
     audit_stalled = 1'b0;
     most_held = 0;
+    last_c0 = -MSG_SPACING;
+    last_record_write = -CancelHold - 1;
+    hold_from = -1;
+    hold_moving = 0;
     time_ns = 64'd1000;
     rst_n = 1'b0;
     start_phase();
@@ -566,6 +739,21 @@ module tb_ptg_cancel_path;
     $display("audit stalls %0d, walker held by the room %0d cycles, room filled %0d cycles,",
              stalls, room_held, room_filled);
     $display("  %0d of them in a stall, most cancels held %0d", stall_filled, most_held);
+    $display("messages %0d, verdicts %0d, drain strobes %0d, message records %0d",
+             messages_started, verdicts, done_strobes, order_records_out);
+    foreach (phases[index]) begin
+      if (phases[index].orders) begin
+        $display("  phase %0d: longest hold %0d cycles, %0d held without the audit reserve", index,
+                 longest_hold[index], open_holds[index]);
+        if (phases[index].audit_percent <= 50 && open_holds[index] == 0) begin
+          fail($sformatf("phase %s held no visit without the audit reserve", phases[index].name));
+        end
+      end
+    end
+    if (messages_started == 0 || verdicts != messages_started || done_strobes != verdicts
+        || order_records_out != verdicts) begin
+      fail("messages, verdicts, drain strobes and message records differ");
+    end
     if (cancels_out == 0 || cancels_out != records_out || back_to_back == 0) begin
       fail("cancels and records not all out, or no cancels back to back");
     end

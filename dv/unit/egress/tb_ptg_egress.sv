@@ -21,6 +21,11 @@ module tb_ptg_egress;
   // for the next message.
   localparam int KeptRecords = 2;
   localparam int RecordLatencyMax = 12;
+  // A held claim keeps the audit reserve, so no message is let in while it has no room. Once the
+  // records claimed before it are written, the room lacks at most three records. They leave within
+  // fifteen cycles of a moving audit stream, and the claim follows a cycle after the last.
+  localparam int ClaimSettle = RecordLatencyMax + CANCEL_RECORD_DEPTH + 1;
+  localparam int ClaimMovingLimit = 3 * AUDIT_BEATS + 1;
 
   typedef enum int {
     StreamEgress,
@@ -347,6 +352,13 @@ module tb_ptg_egress;
   int unsigned credit_held_by_pending;
   int expected_room;
   bit record_wanted;
+  // a wanted record not claimed in the previous cycle
+  bit record_waited;
+  int claim_held_from;
+  int claim_moving;
+  int unsigned claims_held;
+  int longest_claim_wait[$];
+  int unsigned open_claims_held[$];
   int last_presented;
   int fifo_peak;
   int egress_waiting;
@@ -580,6 +592,11 @@ module tb_ptg_egress;
     phase.drain_after = 1'b1;
     phases.push_back(phase);
 
+    phase.name = "cancel records in a slower audit stream";
+    phase.messages = 1500;
+    phase.ready_percent = 30;
+    phases.push_back(phase);
+
     phase = make_phase(
         "exact latency after cancels",
         400,
@@ -598,6 +615,8 @@ module tb_ptg_egress;
       exact_beats.push_back(0);
       delayed_beats.push_back(0);
       blocked_in_phase.push_back(0);
+      longest_claim_wait.push_back(0);
+      open_claims_held.push_back(0);
     end
   endtask
 
@@ -1044,11 +1063,18 @@ module tb_ptg_egress;
     pending = cancel_records.size();
     room = int'(cancel_record.room);
     cancel_record.pending = CANCEL_PENDING_WIDTH'(pending);
+    cancel_record.waiting = record_waited;
     if (rst_n && record_wanted && pending < CANCEL_RECORD_DEPTH && pending >= room) begin
       records_held_by_room++;
     end
     if (rst_n && record_wanted && pending < CANCEL_RECORD_DEPTH && pending < room) begin
       if (pending == room - 1) claims_at_room_edge++;
+      if (claim_held_from >= 0 && phase_index < phases.size()
+          && cycle - claim_held_from > longest_claim_wait[phase_index]) begin
+        longest_claim_wait[phase_index] = cycle - claim_held_from;
+      end
+      claim_held_from = -1;
+      claim_moving = 0;
       record_wanted = 1'b0;
       record.session = SESSION_WIDTH'($urandom);
       record.template_index = TEMPLATE_INDEX_WIDTH'($urandom);
@@ -1065,6 +1091,7 @@ module tb_ptg_egress;
       last_presented = record.presented_from;
       cancel_records.push_back(record);
     end
+    record_waited = rst_n && record_wanted;
 
     cancel_port.valid = cancels.size() != 0;
     waiting = -cancel_beat;
@@ -1510,6 +1537,9 @@ module tb_ptg_egress;
     cancels.delete();
     cancel_records.delete();
     record_wanted = 1'b0;
+    record_waited = 1'b0;
+    claim_held_from = -1;
+    claim_moving = 0;
     last_presented = 0;
     expected_room = AUDIT_ENABLE ? 0 : AuditDepth;
     cancel_beat = 0;
@@ -1595,6 +1625,8 @@ module tb_ptg_egress;
     check_order_parity();
     check_drain();
 
+    check_claim_wait();
+
     // record occupancy and messages between frame.start and verdict
     expected_notice_ok = RecordDepth - notice_records > in_flight;
     predict_audit(int'(cancel_record.pending), cancel_record.valid && cancel_record.ready);
@@ -1631,6 +1663,28 @@ module tb_ptg_egress;
     end
   endtask
 
+  // A claim held back is counted from its first held cycle, and once settled, every cycle without
+  // a stalled audit beat counts against the limit.
+  task automatic check_claim_wait();
+    if (!record_wanted) return;
+    if (claim_held_from < 0) begin
+      claim_held_from = cycle;
+      claims_held++;
+      if (cancel_recent == 0 && !cancel_record.valid && phase_index < phases.size()) begin
+        open_claims_held[phase_index]++;
+      end
+    end
+    if (cycle - claim_held_from < ClaimSettle || (m_audit_tvalid && !m_audit_tready)) return;
+    claim_moving++;
+    if (claim_moving == ClaimMovingLimit + 1) begin
+      fail($sformatf(
+           "record claim held since cycle %0d, %0d cycles of a moving audit stream after settling",
+           claim_held_from,
+           claim_moving
+           ));
+    end
+  endtask
+
   // Credit and room of the next cycle. A record that leaves in this cycle does not add to the
   // room.
   task automatic predict_audit(input int pending, input bit cancel_push);
@@ -1639,7 +1693,8 @@ module tb_ptg_egress;
     int room;
 
     fifo_ok = AuditDepth - audit_records
-        > in_flight + ((cancel_recent > 0 || cancel_record.valid) ? CancelReserve : 0)
+        > in_flight + ((cancel_recent > 0 || cancel_record.valid || cancel_record.waiting)
+        ? CancelReserve : 0)
         && !(cancel_record.valid && !cancel_record.ready);
     // a new message also leaves room for the pending records and one more message
     pending_ok = pending == 0 || AuditDepth - audit_records > in_flight + pending + 1;
@@ -1772,6 +1827,17 @@ module tb_ptg_egress;
     $display("audit room: %0d cycles a record waited for room, %0d claims into the last record,",
              records_held_by_room, claims_at_room_edge);
     $display("  credit held by pending records alone %0d cycles", credit_held_by_pending);
+    $display("record claims held back: %0d", claims_held);
+    foreach (phases[index]) begin
+      // the slow audit phases must hold the first claim of a quiet stretch
+      if (AUDIT_ENABLE && phases[index].ready_mode[StreamAudit] == ReadyRandom
+          && phases[index].ready_percent <= 50 && open_claims_held[index] == 0) begin
+        fail($sformatf("phase %s held no claim without the audit reserve", phases[index].name));
+      end
+      if (longest_claim_wait[index] == 0 && open_claims_held[index] == 0) continue;
+      $display("  phase %0d: longest %0d cycles, %0d held without the audit reserve", index,
+               longest_claim_wait[index], open_claims_held[index]);
+    end
     if (cancels_sent == 0 || back_to_back_cancels == 0 || due_at_boundary == 0
         || not_due_at_boundary == 0) begin
       fail("cancel insertion cases not exercised");
