@@ -113,6 +113,10 @@ module ptg_audit_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         cancel_valid && !verdict_valid |-> cancel_ready);
 
+    pending_records_fit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cancel_pending > 0 |-> DEPTH - records - in_flight - 1 >= cancel_pending);
+
     room_follows_occupancy :
     assert property (@(posedge clk) disable iff (!rst_n) reset_age >= 1 |-> cancel_room == $past(
         DEPTH - records - in_flight - int'(frame_start) - int'(cancel_push) - 2 > 0

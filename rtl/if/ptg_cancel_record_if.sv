@@ -16,8 +16,8 @@ interface ptg_cancel_record_if;
   logic        [          TIME_WIDTH-1:0] timestamp;
 
   // Records the audit FIFO can take for generated cancels in this cycle beyond its room for the
-  // messages in the pipeline (see ptg_audit), and the records of cancels taken for building that
-  // are not yet written.
+  // messages in the pipeline, and the records of cancels taken for building that are not yet
+  // written.
   logic        [    AUDIT_ROOM_WIDTH-1:0] room;
   logic        [CANCEL_PENDING_WIDTH-1:0] pending;
   // a cancel waited to be built in the previous cycle
