@@ -295,8 +295,8 @@ The verification of mass cancel and of the state core adds the tests below, some
 some extending tests of the list. All of them were counted in the measured run above, except
 ``cancel_gen_kill_release``, ``cancel_gen_spoil_race``, ``lists_head_inject_race``,
 ``store_walk_2``, ``gate_cancel_random_8``, ``gate_cancel_random_18``, ``gate_cancel_random_23``,
-``gate_cancel_random_25``, ``gate_throttle_random_5`` and ``gate_throttle_random_6``, which joined
-the list after it.
+``gate_cancel_random_25``, ``gate_cancel_audit_stall``, ``gate_throttle_random_5`` and
+``gate_throttle_random_6``, which joined the list after it.
 
 .. list-table:: Rules and tests of the mass-cancel and state-core verification
    :header-rows: 1
@@ -332,6 +332,9 @@ the list after it.
    * - A cancel image of 57 bytes or more takes every message boundary and released messages wait until the pass ends
      - Kill and mass cancel
      - ``gate_cancel_long_image``
+   * - The audit stream is stalled and 32-byte orders of one session, offered back to back, are taken 6 cycles apart until the audit FIFO holds 16 order records, after which the ingress holds the next order. A session pass over six live orders written 400 cycles later builds, counts and sends no cancel while the stream stays stalled for 1,500 cycles. ``CANCELS_GENERATED`` is polled throughout the stall, and ``KILL_STATUS`` shows the pass pending or active with ``PASS_DONE`` clear. Once the stream moves, no cancel is built before the FIFO has a free place, by the time in its record, and cancel k leaves no later than the first cancel + 8k plus the three further beats of an order in flight. Every cancel and its record equal the model in list order, ``CANCELS_GENERATED`` equals the number of cancels, the 16 held order records leave ahead of every later record, and the held orders are taken only after the FIFO has a free place and are released
+     - Kill and mass cancel; Order ingress, Flow control
+     - ``gate_cancel_audit_stall``
    * - A cancel is built from the cancel image and cancel template of the session's LAYOUT, for layouts 2 and 3, absent fields left as the image has them and PRICE in ticks whatever the scale
      - Kill and mass cancel; Entry layouts
      - ``gate_cancel_upper_layouts``

@@ -31,6 +31,9 @@ package ptg_cancel_test_pkg;
   localparam int RecoveryVictims = 10;
   localparam int RecoveryCycles = 3000;
   localparam int RecoveryChecked = RecoveryCycles / FirstBeatSpacing * 4 / 5;
+  localparam int AuditFifoRecords = 16;
+  localparam int AuditStallCycles = 1500;
+  localparam int AuditStallQuiet = 400;
 
   typedef bit [31:0] word_queue_t[$];
 
@@ -54,6 +57,13 @@ package ptg_cancel_test_pkg;
     bit [63:0] beats[AUDIT_BEATS];
   endclass
 
+  // an audit record of either kind, by the cycles of its first and last beat
+  typedef struct {
+    longint first;
+    longint last;
+    bit     generated;
+  } record_span_t;
+
   // Generated cancels and their records are removed from the samples before the scoreboard sees
   // them, so that it keeps checking released messages and order records alone.
   class ptg_cancel_monitor;
@@ -68,6 +78,8 @@ package ptg_cancel_test_pkg;
     bit ready_log[longint];
     bit [63:0] time_base;
     bit have_time;
+    bit keep_record_log;
+    record_span_t record_log[$];
 
     // scope-list link whose stored parity the testbench inverts, -1 for none
     int flip_slot;
@@ -85,6 +97,7 @@ package ptg_cancel_test_pkg;
     local bit [63:0] audit_beats[$];
     local stream_sample_t audit_previous;
     local bit audit_previous_generated;
+    local longint record_first;
 
     function new(ptg_model model, ptg_scoreboard sb);
       this.model = model;
@@ -207,6 +220,7 @@ package ptg_cancel_test_pkg;
       audit_previous_generated = audit_generated;
       if (audit_generated) out.valid = 1'b0;
       if (s.valid && s.ready) begin
+        if (audit_position == 0) record_first = s.cycle;
         audit_position++;
         if (audit_generated) begin
           if (s.keep != 8'hff)
@@ -225,6 +239,10 @@ package ptg_cancel_test_pkg;
           end
         end
         if (s.last || audit_position == AUDIT_BEATS) begin
+          if (keep_record_log) begin
+            record_span_t span = '{record_first, s.cycle, audit_generated};
+            record_log.push_back(span);
+          end
           audit_position = 0;
           audit_generated = 1'b0;
         end
@@ -1604,6 +1622,184 @@ package ptg_cancel_test_pkg;
       finish_cancel_test();
     endtask
 
+    // Session 40 is moved to layout 1, whose new orders are 32 bytes, so that each order takes 4
+    // beats and the ingress spaces them by the 6-cycle rule alone.
+    task test_cancel_audit_stall();
+      int session = 5;
+      int flow_session = 40;
+      int offered = 20;
+      int bound = 32 / BEAT_BYTES - 1;
+      ptg_stimulus flow[$];
+      ptg_cancel planned[$];
+      int first_seen;
+      int reported_seen;
+      int records_before;
+      int wrong_counts = 0;
+      int order_records = 0;
+      int cancel_records = 0;
+      bit [31:0] counted;
+      bit [31:0] value;
+      bit status_seen[bit [31:0]];
+      string status_text = "";
+      longint start;
+      longint accept;
+      longint resume = -1;
+      longint done;
+      interval_stats_t stats;
+      string label = "session pass behind a stalled audit stream";
+
+      configure_cancel();
+      write_session(flow_session, 1'b1, 1);
+      settle_both_banks(1);
+      for (int i = 0; i < 6; i++) send(book_order(session, account_pool[i], instrument_pool[i % 4]), 8);
+      settle_book();
+      exchange_settle();
+
+      // audit FIFO filled with order records
+      exchange.holding = 1'b1;
+      monitor.keep_record_log = 1'b1;
+      records_before = monitor.record_log.size();
+      first_seen = monitor.seen.size();
+      audits.ready_percent = 0;
+      repeat (4) @(posedge vif.clk);
+      for (int i = 0; i < offered; i++) begin
+        ptg_stimulus s = book_order(flow_session, account_pool[i % account_pool.size()],
+                                    instrument_pool[i % 4]);
+        flow.push_back(s);
+        orders.queue.push_back(s);
+      end
+      start = vif.cycle;
+      while (flow[AuditFifoRecords-1].c0 < 0 && vif.cycle - start < 1000) @(posedge vif.clk);
+      if (flow[AuditFifoRecords-1].c0 < 0)
+        ptg_log::error($sformatf("%s: order %0d of session %0d not taken %0d cycles after the first was offered",
+                                 label, AuditFifoRecords, flow_session, vif.cycle - start));
+      for (int i = 1; i < AuditFifoRecords; i++)
+        if (flow[i].c0 != flow[i-1].c0 + FirstBeatSpacing)
+          ptg_log::error($sformatf("%s: order %0d of session %0d started in cycle %0d, the one before in %0d",
+                                   label, i + 1, flow_session, flow[i].c0, flow[i-1].c0));
+      while (vif.cycle < flow[AuditFifoRecords-1].c0 + AuditStallQuiet) @(posedge vif.clk);
+      reg_check(RegCancelsGenerated, cancel_model.cancels_generated, "CANCELS_GENERATED before the pass");
+
+      // pass written against the full FIFO
+      mass_kill(KILL_SESSION, session, 1'b1, accept);
+      check_pending(accept, label);
+      wait_book(accept);
+      counted = cancel_model.cancels_generated;
+      cancel_model.plan_pass(KILL_SESSION, session, accept + PassStartDelay, 1'b0, planned);
+      if (planned.size() != 6)
+        ptg_log::error($sformatf("%s: the model builds %0d cancels for the 6 live orders of session %0d",
+                                 label, planned.size(), session));
+
+      // nothing built, counted or sent during the stall
+      reported_seen = first_seen;
+      for (int poll = 0; vif.cycle < accept + AuditStallCycles - PollCycles; poll++) begin
+        reg_read(RegCancelsGenerated, value);
+        if (value != counted) begin
+          if (wrong_counts == 0)
+            ptg_log::error($sformatf("%s: CANCELS_GENERATED reads %0d in cycle %0d (w + %0d) with the audit stream stalled and its FIFO full, expected %0d",
+                                     label, value, vif.cycle, vif.cycle - accept, counted));
+          wrong_counts++;
+        end
+        while (reported_seen < monitor.seen.size()) begin
+          ptg_log::error($sformatf("%s: cancel %0d presented on the egress in cycle %0d (w + %0d) and left from cycle %0d with the audit stream stalled",
+                                   label, reported_seen - first_seen, monitor.seen[reported_seen].present,
+                                   monitor.seen[reported_seen].present - accept,
+                                   monitor.seen[reported_seen].first()));
+          reported_seen++;
+        end
+        if (poll % 8 == 0) begin
+          reg_read(RegKillStatus, value);
+          if (!status_seen.exists(value)) begin
+            status_seen[value] = 1'b1;
+            status_text = {status_text, $sformatf(" 0x%0h from cycle %0d", value, vif.cycle)};
+          end
+          if (value[KillStatusPending:KillStatusActive] == 0)
+            ptg_log::error($sformatf("%s: KILL_STATUS 0x%08h in cycle %0d shows no pass before any cancel was built",
+                                     label, value, vif.cycle));
+          reg_read(RegIrqStatus, value);
+          if (value[IrqPassDone])
+            ptg_log::error($sformatf("%s: IRQ_STATUS 0x%08h in cycle %0d shows PASS_DONE before any cancel was built",
+                                     label, value, vif.cycle));
+        end
+        repeat (PollCycles) @(posedge vif.clk);
+      end
+      while (vif.cycle < accept + AuditStallCycles) @(posedge vif.clk);
+      while (reported_seen < monitor.seen.size()) begin
+        ptg_log::error($sformatf("%s: cancel %0d presented on the egress in cycle %0d (w + %0d) with the audit stream stalled",
+                                 label, reported_seen - first_seen, monitor.seen[reported_seen].present,
+                                 monitor.seen[reported_seen].present - accept));
+        reported_seen++;
+      end
+      if (wrong_counts > 1)
+        ptg_log::error($sformatf("%s: CANCELS_GENERATED read other than %0d in %0d polls during the stall",
+                                 label, counted, wrong_counts));
+      if (flow[AuditFifoRecords].c0 >= 0)
+        ptg_log::error($sformatf("%s: order %0d of session %0d taken in cycle %0d with the audit FIFO full",
+                                 label, AuditFifoRecords + 1, flow_session, flow[AuditFifoRecords].c0));
+      $display("%s: kill written in cycle %0d, KILL_STATUS during the stall:%s", label, accept, status_text);
+
+      // stream moves, the pass runs
+      audits.ready_percent = 100;
+      start = vif.cycle;
+      while (monitor.record_log.size() <= records_before && vif.cycle - start < 100) @(posedge vif.clk);
+      if (monitor.record_log.size() > records_before) resume = monitor.record_log[records_before].first;
+      else ptg_log::error($sformatf("%s: no audit record within 100 cycles of the stall's end", label));
+      wait_passes(accept, PassLimitBase + AuditStallCycles + CancelSpacing * 4 * planned.size(), done);
+      start = vif.cycle;
+      while (flow[offered-1].c0 < 0 && vif.cycle - start < 1000) @(posedge vif.clk);
+      compare_pass(planned, first_seen, accept, label);
+
+      // a cancel is built once the FIFO has a free place, which is after the first record left
+      for (int k = 0; k < planned.size() && first_seen + k < monitor.records.size(); k++) begin
+        longint built = build_cycle(first_seen + k);
+        if (resume >= 0 && built < resume + AUDIT_BEATS)
+          ptg_log::error($sformatf("%s: cancel %0d built in cycle %0d by its record's time, the audit FIFO held %0d records until cycle %0d",
+                                   label, k, built, AuditFifoRecords, resume + AUDIT_BEATS - 1));
+      end
+      stats = check_spacing(first_seen, planned.size(), bound, label, 1'b1);
+      print_spacing(stats, label);
+      if (monitor.seen.size() > first_seen && monitor.records.size() > first_seen)
+        $display("%s: audit stream moved in cycle %0d, first cancel built in %0d and left in %0d",
+                 label, resume, build_cycle(first_seen), monitor.seen[first_seen].first());
+
+      // held orders of session 40
+      for (int i = AuditFifoRecords; i < offered; i++) begin
+        if (flow[i].c0 < 0)
+          ptg_log::error($sformatf("%s: order %0d of session %0d never taken", label, i + 1, flow_session));
+        else if (resume >= 0 && flow[i].c0 <= resume + AUDIT_BEATS)
+          ptg_log::error($sformatf("%s: order %0d of session %0d taken in cycle %0d, the audit FIFO held %0d records until cycle %0d",
+                                   label, i + 1, flow_session, flow[i].c0, AuditFifoRecords,
+                                   resume + AUDIT_BEATS - 1));
+        else
+          $display("%s: order %0d of session %0d taken in cycle %0d, %0d cycles after the stream moved",
+                   label, i + 1, flow_session, flow[i].c0, flow[i].c0 - resume);
+      end
+      check_pass_registers(1'b1);
+      exchange_settle();
+      foreach (flow[i])
+        if (flow[i].c0 >= 0 && departure_of(flow[i].c0) < 0)
+          ptg_log::error($sformatf("%s: order %0d of session %0d (c0 %0d) did not leave on the egress",
+                                   label, i + 1, flow_session, flow[i].c0));
+
+      // the held order records first, then the rest in order
+      for (int i = records_before; i < monitor.record_log.size(); i++) begin
+        record_span_t span = monitor.record_log[i];
+        if (i - records_before < AuditFifoRecords && span.generated)
+          ptg_log::error($sformatf("%s: audit record %0d after the stall began is a cancel record (cycles %0d to %0d), ahead of the %0d order records held in the FIFO",
+                                   label, i - records_before + 1, span.first, span.last,
+                                   AuditFifoRecords));
+        if (span.generated) cancel_records++;
+        else order_records++;
+      end
+      if (order_records != offered || cancel_records != planned.size())
+        ptg_log::error($sformatf("%s: %0d order records and %0d cancel records on the audit stream after the stall began, expected %0d and %0d",
+                                 label, order_records, cancel_records, offered, planned.size()));
+      monitor.keep_record_log = 1'b0;
+      kill_write(KILL_SESSION, session, 1'b0, done);
+      settle_book();
+      finish_cancel_test();
+    endtask
+
     // 48-byte orders back to back on every session, all released
     task recovery_load(input int accounts[$]);
       while (load_running) begin
@@ -2886,6 +3082,7 @@ package ptg_cancel_test_pkg;
         "cancel_report_store_parity": test_cancel_report_store_parity();
         "cancel_head_parity": test_cancel_head_parity();
         "cancel_long_stall": test_cancel_long_stall();
+        "cancel_audit_stall": test_cancel_audit_stall();
         "cancel_latency_recovery": test_cancel_latency_recovery();
         default: super.run_state(name, found);
       endcase
