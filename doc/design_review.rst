@@ -347,10 +347,12 @@ below).
      - high
      - A cancel is built only when its record fits beyond the records kept for the messages in the
        pipeline, and the pass waits otherwise.
-     - Egress and cancel-path unit tests (audit stalls with cancels). ``gate_cancel_rate`` keeps
-       the audit stream ready, so it does not reach this case. ``gate_cancel_random_1`` and
-       ``gate_cancel_random_2`` slow the audit stream in rounds drawn at random, but do not
-       require such a round.
+     - Egress and cancel-path unit tests (audit stalls with cancels and with order messages).
+       ``gate_cancel_audit_stall`` starts a pass against a full audit FIFO and a stalled sink and
+       checks that no cancel is built, counted or sent until the sink moves, but it does not admit
+       a message with exactly one spare audit place. ``gate_cancel_rate`` keeps the audit stream
+       ready. ``gate_cancel_random_1`` and ``gate_cancel_random_2`` slow the audit stream in
+       rounds drawn at random, but do not require such a round.
    * - T2
      - With 48-byte orders back to back, order records need five audit beats in six and cancel
        records five in eight, so a pass cannot keep one cancel every 8 cycles without slowing the

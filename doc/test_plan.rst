@@ -204,9 +204,9 @@ Rules and cover points
      - ``ptg_pass_cover.walk_finds_list_error``, ``ptg_walk_cover.walk_switches_to_scan``, ``ptg_pass_cover.pass_starts_as_scan``
      - ``gate_cancel_head_parity``, ``gate_cancel_list_parity``, ``gate_cancel_marks_parity``
    * - Kill and mass cancel
-     - A cancel record waits for audit room and holds the pass
-     - ``ptg_pass_cover.cancel_record_waits``
-     - ``gate_cancel_commit``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_rate``
+     - A cancel waits to be built until the audit FIFO has room for its record, and a cancel record waits behind an order verdict
+     - ``ptg_pass_cover.cancel_waits_for_audit_room``, ``ptg_pass_cover.cancel_record_waits``
+     - ``gate_cancel_audit_stall``, ``gate_cancel_commit``, ``gate_cancel_long_image``, ``gate_cancel_random_1``, ``gate_cancel_rate``
    * - Kill and mass cancel
      - A due cancel takes the next message boundary ahead of released messages, waits behind a message in flight or a presented first beat, and overdue cancels leave back to back, also under egress stalls
      - ``ptg_egress_cover.cancel_ahead_of_release``, ``ptg_egress_cover.cancel_after_message``, ``ptg_egress_cover.cancel_behind_presented``, ``ptg_egress_cover.cancels_back_to_back``, ``ptg_egress_cover.cancel_stalled``

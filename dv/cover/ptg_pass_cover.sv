@@ -11,6 +11,9 @@ module ptg_pass_cover
     input logic        cancel_built,
     input logic        record_valid,
     input logic        record_ready,
+    input logic        visit_valid,
+    input int          record_pending,
+    input int          record_room,
     input logic        list_answer,
     input logic        list_error,
     input logic        lists_untrusted
@@ -45,6 +48,10 @@ module ptg_pass_cover
   cancel_record_waits :
   cover property (@(posedge clk) disable iff (!rst_n) record_valid && !record_ready);
 
+  cancel_waits_for_audit_room :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      visit_valid && record_pending >= record_room);
+
   walk_finds_list_error :
   cover property (@(posedge clk) disable iff (!rst_n) list_answer && list_error);
 
@@ -64,6 +71,9 @@ bind ptg_gate ptg_pass_cover u_pass_cover (
     .cancel_built   (pass_status.cancel_built),
     .record_valid   (cancel_record.valid),
     .record_ready   (cancel_record.ready),
+    .visit_valid    (cancel_order.valid),
+    .record_pending (int'(cancel_record.pending)),
+    .record_room    (int'(cancel_record.room)),
     .list_answer    (walk_list.answer),
     .list_error     (walk_list.answer_error),
     .lists_untrusted(walk_list.untrusted)

@@ -153,7 +153,6 @@ run and one `make netlist-test` run of the release RTL. The figures of both are 
 report counters moved to the report's commit and `s_ref_ready` to the first `INIT_DONE` cycle.
 
 - After a list parity error a session or account pass over a full book scans every order-store slot, at 25 to 230 cycles per cancel instead of 8, because only the lists record the slots of a scope (`cancel_gen_scan_scope`, a known-issue test of `make test`, Design Review case W4).
-- The cancel builder builds a cancel while its record FIFO has room, so with the audit stream stalled up to four cancels of a pass are built, counted and sent while their audit records wait, where Interface Specification, Kill and mass cancel builds a cancel only when its audit record can be written (found by reading the RTL, no test stalls the audit stream during a pass).
 - Separate passes follow one another at the walker's turnaround, 25.0 cycles per pass for 32 account passes of one order each, and the specification sets no interval between passes (`gate_cancel_rate`).
 - Kill requests that find the 32-place request queue full wait in an overflow set until its newest request is due, so while the queue stays full each further request delays them, as the specification states. At one write every second cycle this needs a request still queued 68 cycles after its write (`kill_1`, `kill_2`, Design Review case T16).
 - A report that stops in mid-message keeps the shadow hold, and with it a held banked write, until its `tlast` or reset, as the specification states, and other table commands answer `SLVERR` meanwhile (`gate_report_hold_commit`, Sign-off, Held writes and the shadow hold).
