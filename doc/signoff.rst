@@ -139,14 +139,14 @@ Timing after synthesis
 
 ``make synth`` runs the ASAP7 flow through synthesis of the whole block at default sizes, and ``make
 sta`` times its netlist at the slow corner with ideal clocks, without wire delay or placement, at a
-2,560 ps clock. The worst setup slack is +448.1 ps, with 0 of 200,690 endpoints failing and no pin
-over the slew or capacitance limit, on 1,096,484 cells, 148,093 flops and 1,008 macros, for the RTL
-before the report counters moved to the report's commit and ``s_ref_ready`` to the first
-``INIT_DONE`` cycle. The present RTL has not been synthesized at full size. The worst path is the
-checks unit's negation of the notional limit, register to register (35 levels, 2,103.5 ps). Paths
-from ``rst_n`` are not timed, and one endpoint is unconstrained (the D input of the control unit's
-``init_pending`` flop, whose only input is the reset). Synthesis took 8,164 s and timing 142 s wall
-on one shared core.
+2,560 ps clock. The worst setup slack is +517.4 ps, with 0 of 200,698 endpoints failing and no pin
+over the slew or capacitance limit, on 1,088,215 cells, 148,101 flops and 1,008 macros. The worst
+path is the checks unit's negation of the notional limit, register to register (32 levels,
+2,143.2 ps). Paths from ``rst_n`` are not timed, and one endpoint is unconstrained (the D input of
+the control unit's ``init_pending`` flop, whose only input is the reset). Synthesis took 7,650 s
+wall at 4.3 GB and timing 160 s wall at 3.3 GB, one thread each, beside the netlist checks below.
+The run synthesized the RTL at the cancel builder's audit room rule, and later commits change only
+comments and checkers under ``rtl/``.
 
 The template and session read selects that the extractors drive into the table access are single
 wires with about 3,300 loads. Synthesis buffers them and they pass with 1.5 ns of slack (``make
@@ -204,22 +204,17 @@ Results
      - Result
    * - ``make netlist-sim``
      - ``gate_random_1`` passed: 2,650 messages, every verdict, notice, audit record and egress beat
-       equal to the model, on a netlist of 933,981 cells and 85 macros of an earlier RTL.
-       Synthesis 3,211 s, Verilator and the compile of its model 1,591 s wall (2,687 CPU s on two
-       shared cores), run 262 s.
+       equal to the model, on a netlist of 932,806 cells and 85 macros. The build of the testbench
+       against the netlist took 2,588 CPU s and the run 295 s.
    * - ``make netlist-reset``
      - All 12 control outputs low in reset and known in each of the 2,368 cycles after it,
        ``s_order_tready`` first high 2,052 cycles after reset, on the same netlist as
-       ``gate_random_1`` above. Icarus build and run 869 s wall on one shared core.
+       ``gate_random_1`` above.
 
-``make netlist-sim`` and ``make netlist-reset`` were run one after the other on the same netlist and
-both passed, but not yet as one ``make netlist-test``. That netlist is of the RTL before the report
-counters were moved to the report's commit, ``s_ref_ready`` to the first ``INIT_DONE`` cycle and the
-report kind into the sequencer's commit event, and neither check has run on the present RTL. Icarus
-needs about 8.5 GB for the build of the reset check, and its first two builds were stopped when the
-machine ran out of memory beside layouts and a CI run. The cell functions, alone and nested, are
-proven against the libraries, but the conversion of the whole netlist is checked only by the
-simulation itself.
+Both checks passed in one ``make netlist-test`` of 6,399 s wall, of which the reduced synthesis took
+3,369 s, on the RTL of the full-size synthesis above (Timing after synthesis), beside that synthesis.
+The cell functions, alone and nested, are proven against the libraries, but the conversion of the
+whole netlist is checked only by the simulation itself.
 
 Unknown macro controls at the reset edge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

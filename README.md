@@ -132,9 +132,9 @@ inside the repository, so `FLOW_DIR` or `BUILD_DIR` must name a folder elsewhere
 | Cancel interval of a global pass over 64 sessions of one live order each, and of an account pass over one order in each of the 64 sessions, default sizes | one cancel every 8 cycles | 8.000 cycles over 63 intervals in both, every cancel at exactly the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of session and account passes beside released 48-byte orders | one cancel every 8 cycles | 7.998 and 8.000 cycles mean over 1,499 and 1,532 intervals, no cancel later than 2 cycles after the first cancel + 8k | `make test` (`gate_cancel_rate`) |
 | Cancel interval of the walker alone, up to a full book of 4,096 orders (Sign-off, Cancel rate of the walker alone) | one cancel every 8 cycles | 8.00 cycles mean and 8 longest in every shape, no cancel later than the first + 8k | `make test` (`cancel_gen_shapes`) |
-| Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement (Sign-off, Timing after synthesis) | 0 or more at 2,560 ps | +448.1 ps, 0 of 200,690 endpoints failing, on an earlier RTL (see Known issues) | `make synth`, `make sta` |
-| Top-level test on the reduced-size netlist, against the reference model (Sign-off, Netlist checks) | passes | `gate_random_1` passed on the netlist of an earlier RTL (see Known issues): 2,650 messages, every verdict, notice, audit record and egress beat equal to the model | `make netlist-sim` |
-| Control outputs of the reduced-size netlist after a reset of one edge from X (Sign-off, Netlist checks) | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it, on the same earlier netlist | `make netlist-reset` |
+| Worst setup slack after synthesis, default sizes, slow ASAP7 corner, ideal clocks, no wire delay or placement (Sign-off, Timing after synthesis) | 0 or more at 2,560 ps | +517.4 ps, 0 of 200,698 endpoints failing | `make synth`, `make sta` |
+| Top-level test on the reduced-size netlist, against the reference model (Sign-off, Netlist checks) | passes | `gate_random_1` passed: 2,650 messages, every verdict, notice, audit record and egress beat equal to the model | `make netlist-test` (`make netlist-sim`) |
+| Control outputs of the reduced-size netlist after a reset of one edge from X (Sign-off, Netlist checks) | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it, on the same netlist | `make netlist-test` (`make netlist-reset`) |
 | Layout of each unit under 40,000 cells alone, port budgets against a virtual clock with the clock tree's insertion delay (Sign-off, Layout per unit) | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | passed at the one 120 ps port clock: checks, egress, kill (256 accounts), audit, walker (`cancel_gen`), exposure, lookup (256 accounts, 1,024 instruments), sequencer and scope lists (256 accounts, 1,024 orders). Passed with the earlier port timing: verdict, framer, hold line and notice | `make pnr UNIT=<unit>` |
 | Line coverage of the RTL units, whole block | 90% | 100.0%, 909 of 909 points (11 lines and the branches of 1 line left out with reasons), merged over the 170 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
 | Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,333 of 1,334 points, same run | `make ci` (coverage phase) |
@@ -148,9 +148,8 @@ in Sign-off, Checks against the reference model.
 
 ## Known issues
 
-Release 1.0 is not declared yet. Its sign-off still lacks a full-size `make synth` and `make sta`
-run and one `make netlist-test` run of the release RTL. The figures of both are of an RTL before the
-report counters moved to the report's commit and `s_ref_ready` to the first `INIT_DONE` cycle.
+Release 1.0 is not declared yet. The verdict, framer, hold line and notice have not been laid out
+at the one port clock (below).
 
 - After a list parity error a session or account pass over a full book scans every order-store slot, at 25 to 230 cycles per cancel instead of 8, because only the lists record the slots of a scope (`cancel_gen_scan_scope`, a known-issue test of `make test`, Design Review case W4).
 - Separate passes follow one another at the walker's turnaround, 25.0 cycles per pass for 32 account passes of one order each, and the specification sets no interval between passes (`gate_cancel_rate`).
@@ -161,7 +160,6 @@ report counters moved to the report's commit and `s_ref_ready` to the first `INI
 - The verdict, framer, hold line and notice layouts were measured with the earlier port timing, which gave every input its budget from the clock port rather than from a clock tree (`make pnr`, Sign-off, Port timing).
 - Timing of the whole block is measured after synthesis only, without placement, wire delay or a clock tree, because the block is laid out unit by unit (`make synth`, `make sta`, Sign-off, Timing after synthesis).
 - The template and session read selects that the extractors drive into the table access are single wires with about 3,300 loads, which pass with 1.5 ns of slack after synthesis but have not been placed (`make synth`, `make sta`).
-- `make netlist-sim` and `make netlist-reset` passed one after the other on one netlist of an earlier RTL, before the report counters moved to the commit, `s_ref_ready` to the first `INIT_DONE` cycle and the report kind to the sequencer's commit event, and have run neither on the present RTL nor as one `make netlist-test`, because each layout and the reduced synthesis need most of the machine (Sign-off, Netlist checks).
 - In the reset check from X all 85 macros see unknown `ce_in`, `we_in` and `addr_in` at the reset edge itself, so a real macro may write one unknown row, which the init sweep overwrites, and resets longer than one edge have not been run (`make netlist-reset`, Sign-off, Unknown macro controls at the reset edge).
 - `.ci/run` pinned to two cores took 46.2 minutes beside a layout, far past the ten minutes aimed at, because three top-level builds and the top-level runs take most of its 4,900 CPU seconds (`.ci/run`, Sign-off, CI time).
 - A make still alive 10 s after its build or mutant run hit its wall-clock limit is killed, and the jobserver tokens it held are lost for the rest of `make ci` (Sign-off, Time limits).
@@ -172,7 +170,7 @@ report counters moved to the report's commit and `s_ref_ready` to the first `INI
 - Under the race rule the gate may apply a report or count it as unknown, so the tests accept either outcome and check the state against the one taken, and the gate counted all 54 racing reports of Design Review case S4 unknown, so no applied report of that case has been checked (`gate_race_unknown`, `gate_race_reinsert`).
 - The held-write tests check the release rule of a held banked write only where the order-side hold ends the hold, and no test arms `PARITY_INJECT` or writes `COMMIT` around the release of a write that a report holds (`gate_held_write_inject`, `gate_held_write_commit_race`, Sign-off, Held writes and the shadow hold).
 - The model checks `SHADOW_HOLD` in `STATUS` reads only from 29 cycles after the last `COMMIT`, because it does not predict the bit while that bank switch and its hold may still run, and only two tests check the bit inside the hold, with no order or report in flight (`gate_shadow_hold_status`, `gate_held_write_hold_edge`, Sign-off, Held writes and the shadow hold).
-- The tests named for Design Review cases S1, S6, T1, T4 and T6 reach only part of each case, because their stimulus leaves out one condition of it, such as an audit stall during a pass or an ended order at the walker's cursor, as the Design Review states case by case (`book_1`, `gate_state_parity`, `gate_cancel_rate`, `gate_cancel_cursor`, `gate_cancel_egress`).
+- The tests named for Design Review cases S1, S6, T1, T4 and T6 reach only part of each case, because their stimulus leaves out one condition of it, such as a message admitted with one spare audit place while a cancel is built or an ended order at the walker's cursor, as the Design Review states case by case (`book_1`, `gate_state_parity`, `gate_cancel_audit_stall`, `gate_cancel_cursor`, `gate_cancel_egress`).
 - No directed kill unit test releases the overflow set during an account search, which only the random request streams reach (`kill_1`, `kill_2`).
 - The equivalence proofs of mutants m021, m025 and m042 are made at small sizes only, and those of m021 and m025 hold only for inputs kept to the enclosing unit's rules, so they say nothing of other sizes or of inputs outside those rules (`make mutants-equiv`, Mutants, Equivalence proofs).
 - The free-list and egress proofs are bounded (depths 40, 40 and 18), and no proof covers liveness, a second reset, parity errors or the egress drain strobes (`make formal`, Formal Proofs, Limits).
