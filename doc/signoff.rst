@@ -768,16 +768,16 @@ Results
    * - ``audit``
      - default
      - 120 ps
-     - 25,994
+     - 26,036
      - 0
-     - 31.3%
-     - +510.3 ps
-     - +72.0 ps
-     - +1,103.0 ps
-     - +50.5 ps
+     - 31.2%
+     - +604.2 ps
+     - +71.4 ps
+     - +1,158.5 ps
+     - +51.5 ps
      - 0
      - 0
-     - 1,267 s
+     - 3,457 s
      - passed
    * - ``cancel_gen``
      - default
@@ -799,12 +799,12 @@ Cells are counted after synthesis of the unit alone, and utilization is that of 
 threads on an 8-core machine with no other heavy run beside it, except the rows marked one thread,
 which ran on a shared machine. The lookup ran beside unit and reduced-size test builds, the
 sequencer with three threads beside the exposure's placement, and the exposure's detailed routing
-beside a two-core CI run held to 3.5 GB. Every row is measured by ``make pnr UNIT=<unit>``. The
-largest flow process peaked at 11.1 GB for the checks unit, 11.8 GB for the egress, 12.3 GB for the
-kill unit, 11.5 GB for the audit unit, 16.9 GB for the walker, 17.6 GB for the scope lists, 18.3 GB
+and the whole audit layout beside a two-core CI run. Every row is measured by ``make pnr
+UNIT=<unit>``. The largest flow process peaked at 11.1 GB for the checks unit, 11.8 GB for the egress, 12.3 GB for the
+kill unit, 11.2 GB for the audit unit, 16.9 GB for the walker, 17.6 GB for the scope lists, 18.3 GB
 for the lookup, 18.9 GB for the exposure and 3.9 GB for the sequencer.
 
-Hold repair inserted 841 buffers in the checks unit, 133 in the egress, 329 in the kill unit, 16 in
+Hold repair inserted 841 buffers in the checks unit, 133 in the egress, 329 in the kill unit, 14 in
 the audit unit, 5,840 in the walker, 989 in the scope lists (975 at the clock tree step and 14 in
 global routing), 12,010 in the lookup (12,009 at the clock tree step), 19,632 in the exposure
 (19,453 at the clock tree step) and 17 in the sequencer. The units with macros take the most,
