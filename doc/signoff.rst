@@ -275,12 +275,13 @@ CI time
 -------
 
 ``.ci/run`` on a clean clone with an empty HOME, pinned to two cores (``taskset -c 0,1 bash
-.ci/run``), took 46.2 minutes (2,771 s wall) and passed: 9 of 9 proofs, 55 of 55 must-kill mutants
-killed, 3 of 3 equivalence proofs, 170 tests passed and 0 failed (the known-issue test
-``cancel_gen_scan_scope`` failing as listed), and the coverage report passed. For its first 20
-minutes the other six cores ran the detailed routing and final reports of a layout, and the run
-was held to 3.5 GB of memory beside it, so its wall time is longer than the machine alone would
-give. CPU seconds are user time.
+.ci/run``), took 84.3 minutes (5,057 s wall) and passed: 9 of 9 proofs, 59 of 59 must-kill mutants
+killed, 3 of 3 equivalence proofs, 171 tests passed and 0 failed (the known-issue test
+``cancel_gen_scan_scope`` failing as listed), and the coverage report passed. For its first 55
+minutes a layout ran beside it with eight threads on every core, the two of the run included, so its
+wall time and CPU seconds are well above what the machine alone would give: the run before it, of
+170 tests beside a layout for 20 minutes, took 46.2 minutes and 4,929 CPU seconds. CPU seconds are
+user time.
 
 .. list-table:: Phases of the two-core run
    :header-rows: 1
@@ -289,20 +290,20 @@ give. CPU seconds are user time.
      - Wall (s)
      - CPU (s)
    * - static (lint, elab, formal)
-     - 181
-     - 172
+     - 638
+     - 435
    * - mutants
-     - 1,176
-     - 964
+     - 2,694
+     - 2,347
    * - test
-     - 2,768
-     - 3,791
+     - 5,053
+     - 6,227
    * - coverage
-     - 3
-     - 2
+     - 4
+     - 4
    * - all, side by side on two cores
-     - 2,771
-     - 4,929
+     - 5,057
+     - 9,013
 
 .. list-table:: Longest builds and runs of the two-core run
    :header-rows: 1
@@ -311,33 +312,33 @@ give. CPU seconds are user time.
      - CPU (s)
      - Longest runs
      - CPU (s)
-   * - ``gate_reduced``
-     - 522
-     - ``gate_book_full``
-     - 95
    * - ``gate_default``
-     - 517
+     - 930
      - ``gate_live_count_wrap``
-     - 84
+     - 157
+   * - ``gate_reduced``
+     - 879
+     - ``gate_book_full``
+     - 126
    * - ``gate_minimal``
-     - 478
-     - ``gate_ratio_saturation``
-     - 58
-   * - ``control``
-     - 178
-     - ``gate_cancel_requests``
-     - 58
-   * - ``control_off``
-     - 153
+     - 823
      - ``gate_cancel_rate``
-     - 56
+     - 92
+   * - ``control_off``
+     - 295
+     - ``gate_throttle_random_default``
+     - 92
+   * - ``book_default``
+     - 125
+     - ``gate_cancel_requests``
+     - 91
 
 The builds of ``control`` and of most unit testbenches are shared with the mutation baseline
 through ccache, so they cost little in the test phase.
 
 CI aims at ten minutes, and a run may take at most 120 minutes. An earlier run of 166 tests on an
 idle machine took 40.3 minutes. The code before ccache and the book testbench rework took 2 hours 43 minutes on two cores and
-failed, with ``book_full_size`` past its time-out. The three top-level builds took about 1,500 CPU
+failed, with ``book_full_size`` past its time-out. The three top-level builds took about 2,600 CPU
 seconds in the run above, gcc on about 47 MB of C++ each, and the top-level runs most of the rest.
 C++ optimization below -O1 makes the runs several times slower, so it does not pay. A change of a
 testbench or model file recompiles almost all of a top-level build, so ccache helps only the

@@ -239,19 +239,19 @@ Results
      - Figure
    * - Line coverage of the block
      - 90%
-     - 100.0% (909 of 909 points, 11 lines excluded)
+     - 100.0% (911 of 911 points, 11 lines excluded)
    * - Branch coverage of the block
      - 90%
-     - 99.9% (1,333 of 1,334 points, the branches of 1 line excluded)
+     - 99.9% (1,339 of 1,340 points, the branches of 1 line excluded)
    * - Units under 90% of lines or branches
      - none named
-     - none, the lowest is ``ptg_cancel_builder.sv`` at 97.8% of branches
+     - none, the lowest is ``ptg_cancel_builder.sv`` at 97.9% of branches
    * - Cover points of this plan
      - all hit
-     - 84 of 84 hit
+     - 85 of 85 hit
 
 The figures and the tests that reach each cover point are those of the two-core ``.ci/run`` given
-in Sign-off, CI time, which merged 170 tests. ``cancel_gen_scan_scope`` is a known issue, so it
+in Sign-off, CI time, which merged 171 tests. ``cancel_gen_scan_scope`` is a known issue, so it
 was not counted.
 
 

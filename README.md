@@ -136,12 +136,12 @@ inside the repository, so `FLOW_DIR` or `BUILD_DIR` must name a folder elsewhere
 | Top-level test on the reduced-size netlist, against the reference model (Sign-off, Netlist checks) | passes | `gate_random_1` passed: 2,650 messages, every verdict, notice, audit record and egress beat equal to the model | `make netlist-test` (`make netlist-sim`) |
 | Control outputs of the reduced-size netlist after a reset of one edge from X (Sign-off, Netlist checks) | low in reset, known after it | all 12 low in reset and known in each of the 2,368 cycles after it, on the same netlist | `make netlist-test` (`make netlist-reset`) |
 | Layout of each unit under 40,000 cells alone, port budgets against a virtual clock with the clock tree's insertion delay (Sign-off, Layout per unit) | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | passed at the one 120 ps port clock: checks, egress, kill (256 accounts), audit, walker (`cancel_gen`), exposure, lookup (256 accounts, 1,024 instruments), sequencer and scope lists (256 accounts, 1,024 orders). Passed with the earlier port timing: verdict, framer, hold line and notice | `make pnr UNIT=<unit>` |
-| Line coverage of the RTL units, whole block | 90% | 100.0%, 909 of 909 points (11 lines and the branches of 1 line left out with reasons), merged over the 170 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
-| Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,333 of 1,334 points, same run | `make ci` (coverage phase) |
-| Cover points of the test plan hit | all | 84 of 84, same run | `make ci` (coverage phase) |
-| Formal proofs, the FIFO and free list at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in Formal Proofs, Proofs) | every proof passes | 9 of 9 pass, the longest (free list, bounded) in 29 s on two cores | `make formal` (static phase of `make ci`) |
-| Planted RTL faults caught (58 rows, 31 in control logic: 55 must-kill, 3 proved equivalent, none waived) | all must-kill rows | 55 of 55 must-kill rows killed and 3 of 3 equivalent rows (m021, m025, m042) proved, in the two-core run of Sign-off, CI time | `make mutants` (mutation phase of `make ci`, which also runs `make mutants-equiv`) |
-| Wall time of `.ci/run` on a clean clone pinned to two cores, a layout on the other six cores for its first 20 minutes (Sign-off, CI time) | ten minutes aimed at, 120 minutes at most | 46.2 minutes (2,771 s wall, 4,929 CPU s), passed with 170 tests passed and 0 failed, the known-issue test failing as listed | `.ci/run` (`make ci`) |
+| Line coverage of the RTL units, whole block | 90% | 100.0%, 911 of 911 points (11 lines and the branches of 1 line left out with reasons), merged over the 171 passing tests of the list | `make ci` (coverage phase, `make coverage-report`) |
+| Branch coverage of the RTL units, whole block | 90% | 99.9%, 1,339 of 1,340 points, same run | `make ci` (coverage phase) |
+| Cover points of the test plan hit | all | 85 of 85, same run | `make ci` (coverage phase) |
+| Formal proofs, the FIFO and free list at small sizes (hold line, FIFO and sequencer unbounded; free list and egress bounded, depths in Formal Proofs, Proofs) | every proof passes | 9 of 9 pass, the longest (free list, bounded) in 151 s on two cores beside a layout | `make formal` (static phase of `make ci`) |
+| Planted RTL faults caught (62 rows, 35 in control logic: 59 must-kill, 3 proved equivalent, none waived) | all must-kill rows | 59 of 59 must-kill rows killed and 3 of 3 equivalent rows (m021, m025, m042) proved, in the two-core run of Sign-off, CI time | `make mutants` (mutation phase of `make ci`, which also runs `make mutants-equiv`) |
+| Wall time of `.ci/run` on a clean clone pinned to two cores, a layout on every core for its first 55 minutes (Sign-off, CI time) | ten minutes aimed at, 120 minutes at most | 84.3 minutes (5,057 s wall, 9,013 CPU s), passed with 171 tests passed and 0 failed, the known-issue test failing as listed | `.ci/run` (`make ci`) |
 
 How the tests compare the RTL with the reference model, and which state they read back, is given
 in Sign-off, Checks against the reference model.
@@ -161,7 +161,7 @@ at the one port clock (below).
 - Timing of the whole block is measured after synthesis only, without placement, wire delay or a clock tree, because the block is laid out unit by unit (`make synth`, `make sta`, Sign-off, Timing after synthesis).
 - The template and session read selects that the extractors drive into the table access are single wires with about 3,300 loads, which pass with 1.5 ns of slack after synthesis but have not been placed (`make synth`, `make sta`).
 - In the reset check from X all 85 macros see unknown `ce_in`, `we_in` and `addr_in` at the reset edge itself, so a real macro may write one unknown row, which the init sweep overwrites, and resets longer than one edge have not been run (`make netlist-reset`, Sign-off, Unknown macro controls at the reset edge).
-- `.ci/run` pinned to two cores took 46.2 minutes beside a layout, far past the ten minutes aimed at, because three top-level builds and the top-level runs take most of its 4,900 CPU seconds (`.ci/run`, Sign-off, CI time).
+- `.ci/run` pinned to two cores took 84.3 minutes beside a layout (46.2 minutes in the run before, with less of a layout beside it), far past the ten minutes aimed at, because three top-level builds and the top-level runs take most of its CPU seconds (`.ci/run`, Sign-off, CI time).
 - A make still alive 10 s after its build or mutant run hit its wall-clock limit is killed, and the jobserver tokens it held are lost for the rest of `make ci` (Sign-off, Time limits).
 - State read-back at default sizes covers samples only, because a full host read of the book takes far longer than CI allows (`gate_state_random_default`, `book_full_size`, Sign-off, State read-back at default sizes).
 - The mass-cancel tests check the exact set of cancelled orders only with in-scope orders quiet during a pass, because the visit cycle is not visible at the ports (`gate_cancel_*`, Sign-off, Mass-cancel checks).
