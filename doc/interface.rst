@@ -188,10 +188,10 @@ Flow control
 * when generated cancels were built in the previous cycle or earlier and their records were not yet
   written, the audit FIFO could also take one record for each of those cancels plus one more in that
   cycle,
-* while generated cancels flow (a cancel waited to be built or a cancel record was waiting in the
-  previous cycle, or a cancel record was written in one of the 64 cycles before it), the audit FIFO
-  could also take four more records in the previous cycle, and a cancel record was written in that
-  cycle if one was waiting.
+* while generated cancels flow (a cancel waited to be built in the cycle before the previous one, a
+  cancel record was waiting in the previous cycle, or a cancel record was written in one of the 64
+  cycles before it), the audit FIFO could also take four more records in the previous cycle, and a
+  cancel record was written in that cycle if one was waiting.
 
 Messages of five beats or fewer (up to 40 bytes) are therefore followed by a low
 ``s_order_tready`` until c6, and from six beats (41 bytes) up the ingress can run at the full beat
@@ -994,7 +994,7 @@ slot once and reads no record.
 
 ``KILL_STATUS`` shows a pass running (pass active) and at least one scope waiting for its pass (pass
 pending). Pass pending reads set from w + 4 at the latest after a write with ``MASS_CANCEL``, until
-the pass of that scope starts. A pass ends when it has visited its last order, and a few of its
+the pass of that scope is taken. A pass ends when it has visited its last order, and a few of its
 cancels can then still wait for the egress. A pass over a scope without live orders ends without a
 cancel. ``IRQ_STATUS.PASS_DONE`` is set when a pass ends, and ``CANCELS_GENERATED`` counts every
 cancel when it is built. With ``AUDIT_EN`` every generated cancel has an audit record. With

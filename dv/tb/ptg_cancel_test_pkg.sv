@@ -416,7 +416,7 @@ package ptg_cancel_test_pkg;
       void'(cancel_model.kill_write(accept, data));
     endtask
 
-    // pass pending reads set from w + 4 until the pass builds its first cancel, at w + 36 or later
+    // pass pending reads set from w + 4 until the pass of that scope is taken, after w + 36
     task check_pending(input longint write, input string label);
       bit [31:0] status;
       bit [1:0] response;
