@@ -954,17 +954,17 @@ orders remain. Exposure is released only by the exchange's cancel confirm.
 A cancel is built only when its audit record can be written beyond the records that the audit FIFO
 keeps for the order-side messages in the pipeline, so a stalled audit stream holds the pass and
 never costs a verdict record. A cancel is built in cycle b only when the audit FIFO, counting a
-record whose last beat was transferred in b - 1 as still held, can take one record for every
-message inside the pipeline in b, one for every cancel built earlier whose record is not yet
-written, and three more, which are its own record and the records of a message whose first beat is
-not yet inside the pipeline and of the next message. Flow control keeps a new message from taking
-the room of those records, and a cancel waiting to be built holds new messages back, so the
-cancels of a pass keep their rate and released messages share the egress and the audit stream with
-them. With 48-byte orders back to back on the other sessions, cancels of 3 beats leave 5 egress
-beats in 8 to released messages, and the five-beat audit records of the cancels leave 3 audit beats
-in 8 to the orders, so the ingress slows to about one message in 13 cycles while the pass runs. A
-cancel image of 57 bytes or more takes every message boundary, and released messages then wait
-until the pass ends.
+record whose last beat was transferred in b - 1 as still held, can take one record for every message
+inside the pipeline in b, one for every cancel built earlier whose record is not yet written, and
+three more, which are its own record and the records of a message whose first beat is not yet inside
+the pipeline and of the next message. Flow control keeps a new message from taking the room of those
+records or of the four more it keeps while generated cancels flow, and a waiting cancel record holds
+new messages back, so the cancels of a pass keep their rate and released messages share the egress
+and the audit stream with them. With 48-byte orders back to back on the other sessions, cancels of 3
+beats leave 5 egress beats in 8 to released messages, and the five-beat audit records of the cancels
+leave 3 audit beats in 8 to the orders, so the ingress slows to about one message in 13 cycles while
+the pass runs. A cancel image of 57 bytes or more takes every message boundary, and released
+messages then wait until the pass ends.
 
 A scan after a list parity error visits the live orders of the pass's scope in slot order (every
 live order for a global pass), with the same rule for building a cancel, except for the orders

@@ -800,10 +800,10 @@ Cells are counted after synthesis of the unit alone, and utilization is that of 
 threads on an 8-core machine with no other heavy run beside it, except the rows marked one thread,
 which ran on a shared machine. The lookup ran beside unit and reduced-size test builds, the
 sequencer with three threads beside the exposure's placement, and the exposure's detailed routing
-and the whole audit layout beside a two-core CI run. Every row is measured by ``make pnr
-UNIT=<unit>``. The largest flow process peaked at 11.1 GB for the checks unit, 11.8 GB for the egress, 12.3 GB for the
-kill unit, 11.2 GB for the audit unit, 16.9 GB for the walker, 17.6 GB for the scope lists, 18.3 GB
-for the lookup, 18.9 GB for the exposure and 3.9 GB for the sequencer.
+and most of the audit layout beside a two-core CI run. Every row is measured by ``make pnr
+UNIT=<unit>``. The largest flow process peaked at 11.1 GB for the checks unit, 11.8 GB for the
+egress, 12.3 GB for the kill unit, 11.2 GB for the audit unit, 16.9 GB for the walker, 17.6 GB for
+the scope lists, 18.3 GB for the lookup, 18.9 GB for the exposure and 3.9 GB for the sequencer.
 
 Hold repair inserted 841 buffers in the checks unit, 133 in the egress, 329 in the kill unit, 14 in
 the audit unit, 5,840 in the walker, 989 in the scope lists (975 at the clock tree step and 14 in
